@@ -306,7 +306,8 @@ Codes
    * - 4
      - ``MALFORMED``
      - 0
-     - length 0, or a port or priority outside the build
+     - length 0, a port at or above ``NUM_PORTS``, or a priority or
+       queue at or above ``NUM_PRIOS``
 
 .. list-table:: Release error
    :header-rows: 1
@@ -319,7 +320,8 @@ Codes
      - cells returned
    * - 1
      - ``MALFORMED``
-     - length 0, or a port or priority outside the build
+     - length 0, a port at or above ``NUM_PORTS``, or a priority or
+       queue at or above ``NUM_PRIOS``
    * - 2
      - ``COUNT``
      - more cells than the group or the queue holds
@@ -639,7 +641,9 @@ Statistics and the three global error counters are 32 bits, saturate at
 ``0xFFFFFFFF`` and clear when read. A read returns every event counted up to
 some cycle during the access and clears exactly those, so the sum of all reads
 of one statistic equals the number of its events, with none lost or counted
-twice. Events that meet a read are counted in the next read.
+twice. Events that meet a read are counted in the next read. The events of
+batch ``n`` are counted from cycle ``n + 4`` on, with the live counters, so a
+read after 8 idle cycles returns every event so far.
 
 Configuration and commit
 ------------------------
@@ -728,7 +732,7 @@ wide keeps its low ``CNT_W`` bits.
      - RO
      - build
      - ``[3:0]`` ``NUM_PORTS``, ``[7:4]`` ``NUM_PRIOS``, ``[12:8]`` ``CNT_W``,
-       ``[31:16]`` ``NUM_CELLS / 256``
+       ``[31:16]`` ``NUM_CELLS / 256`` rounded down
    * - ``0x0008``
      - ``COMMIT``
      - WO
@@ -892,8 +896,10 @@ zero.
      - ``HDRM_POOL_USE``
      - ``UH``
 
-A live counter read returns the value in the cycle of the access's completing
-edge.
+A live counter read returns the value held in one cycle of the access, between
+its setup edge and its completing edge, so a value read under traffic is
+exact only to within the length of the access. ``QCNT_EWMA`` follows the counters, so the update of
+batch ``n`` is visible from cycle ``n + 4``.
 
 .. list-table:: Statistics (RC), with ``x = 8 * port + priority``
    :header-rows: 1

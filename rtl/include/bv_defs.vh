@@ -120,6 +120,10 @@ localparam [APB_ADDR_W-1:0] QCNT_RESERVE_USE = 16'h0;
 localparam [APB_ADDR_W-1:0] QCNT_SHARED_USE = 16'h4;
 localparam [APB_ADDR_W-1:0] QCNT_EWMA = 16'h8;
 
+// offsets inside a port total pair
+localparam [APB_ADDR_W-1:0] PORT_TOTAL_IN = 16'h0;
+localparam [APB_ADDR_W-1:0] PORT_TOTAL_OUT = 16'h4;
+
 // offsets inside a statistics pair
 localparam [APB_ADDR_W-1:0] QSTAT_DROPS = 16'h0;
 localparam [APB_ADDR_W-1:0] QSTAT_MARKS = 16'h4;
