@@ -1,0 +1,45 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+MAKEFLAGS += --output-sync=target
+
+# shipped builds as NUM_PORTS NUM_PRIOS NUM_CELLS
+BUILDS := default min max
+PARAMS_default := 4 8 16384
+PARAMS_min := 1 4 4096
+PARAMS_max := 8 8 65536
+
+JOBS ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+export BV_FLIST ?= rtl/bv.f
+export BV_TOP ?= bv_top
+
+LINT := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+ELAB := $(addprefix elab-,$(BUILDS))
+
+.PHONY: lint elab test mutants synth pnr clean $(LINT) $(ELAB)
+
+lint: $(LINT)
+
+$(LINT): lint-%:
+	scripts/lint.sh $(subst -, ,$*) $(PARAMS_$(lastword $(subst -, ,$*)))
+
+elab: $(ELAB)
+
+$(ELAB): elab-%:
+	scripts/elab.sh $* $(PARAMS_$*)
+
+test:
+	python3 -m pytest -n $(JOBS) dv
+
+mutants:
+	scripts/mutants.py run --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
+
+synth:
+	syn/run_synth.sh synth default $(PARAMS_default)
+
+pnr:
+	syn/run_synth.sh pnr min $(PARAMS_min)
+
+clean:
+	rm -rf build/lint build/elab build/syn build/mutants

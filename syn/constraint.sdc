@@ -1,0 +1,16 @@
+# asap7 times are in ps
+set clk_period 3000
+create_clock -name clk_core -period $clk_period [get_ports clk_core]
+
+# neighbours on clk_core use up to 900 ps of each path and need 50 ps of hold
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk_core -max 900 $inputs
+set_input_delay -clock clk_core -min 50 $inputs
+set_output_delay -clock clk_core -max 900 [all_outputs]
+set_output_delay -clock clk_core -min -50 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 4 [all_outputs]
+
+# rst_core_n is asserted asynchronously and released through bv_rst_sync, so
+# the port is not timed against clk_core
+set_false_path -from [get_ports rst_core_n]
