@@ -1,0 +1,187 @@
+import hashlib
+import os
+import shlex
+from pathlib import Path
+
+from filelock import FileLock
+
+ROOT = Path(__file__).resolve().parents[2]
+SOURCE_ROOT = ROOT
+BUILD_ROOT = ROOT / "build" / "sim"
+TOPLEVEL = "bv_top"
+
+BUILDS = {
+    "default": {"NUM_PORTS": 4, "NUM_PRIOS": 8, "NUM_CELLS": 16384},
+    "min": {"NUM_PORTS": 1, "NUM_PRIOS": 4, "NUM_CELLS": 4096},
+    "max": {"NUM_PORTS": 8, "NUM_PRIOS": 8, "NUM_CELLS": 65536},
+}
+
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "+1364-2005ext+v",
+    "+1800-2017ext+sv",
+    "-j", "2",
+    # the simulation is bound by Python, and -O1 builds far faster than the default -Os
+    "-CFLAGS", "-O1",
+]
+
+
+def read_file_list(path):
+    """Sources, include directories and defines of a .f file, nested lists included."""
+    path = Path(path)
+    if not path.is_file():
+        raise FileNotFoundError("file list %s does not exist" % path)
+    sources, includes, defines = [], [], {}
+
+    def resolve(name):
+        name = os.path.expandvars(name)
+        for base in (SOURCE_ROOT, path.parent):
+            candidate = (base / name).resolve()
+            if candidate.exists():
+                return candidate
+        raise FileNotFoundError("%s (listed in %s) does not exist" % (name, path))
+
+    tokens = []
+    for line in path.read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if line:
+            tokens += shlex.split(line)
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-f", "-F"):
+            nested = read_file_list(resolve(tokens[index + 1]))
+            sources += nested[0]
+            includes += nested[1]
+            defines.update(nested[2])
+            index += 2
+            continue
+        if token.startswith("+incdir+"):
+            includes += [resolve(item) for item in token[len("+incdir+"):].split("+") if item]
+        elif token.startswith("+define+"):
+            for item in token[len("+define+"):].split("+"):
+                if item:
+                    name, _, value = item.partition("=")
+                    defines[name] = value or "1"
+        elif token.startswith("-I"):
+            includes.append(resolve(token[2:]))
+        elif token.startswith("-") or token.startswith("+"):
+            raise ValueError("unsupported option %s in %s" % (token, path))
+        else:
+            sources.append(resolve(token))
+        index += 1
+    return sources, includes, defines
+
+
+def waiver_config():
+    """The Verilator waivers of scripts/lint_waivers.txt as a configuration file, shared with make lint."""
+    lines = ["`verilator_config"]
+    for line in (SOURCE_ROOT / "scripts" / "lint_waivers.txt").read_text().splitlines():
+        fields = line.split(None, 4)
+        if len(fields) == 5 and fields[0] == "verilator":
+            lines.append('lint_off -rule %s -file "*%s" -match "%s"' % tuple(fields[1:4]))
+    path = BUILD_ROOT / "waivers.vlt"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    text = "\n".join(lines) + "\n"
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+    return path
+
+
+def build_sources():
+    """Sources of rtl/bv.f, every bound checker of dv/sva and the include directory."""
+    sources, includes, defines = read_file_list(SOURCE_ROOT / "rtl" / "bv.f")
+    checkers = sorted((SOURCE_ROOT / "dv" / "sva").glob("*.sv"))
+    include_dir = SOURCE_ROOT / "rtl" / "include"
+    if include_dir not in includes:
+        includes.append(include_dir)
+    return [waiver_config()] + sources + checkers, includes, defines
+
+
+def _stamp(sources, includes, defines, parameters):
+    digest = hashlib.sha256()
+    for item in BUILD_ARGS + sorted("%s=%s" % kv for kv in parameters.items()) + \
+            sorted("%s=%s" % kv for kv in defines.items()):
+        digest.update(item.encode())
+    headers = []
+    for directory in includes:
+        headers += sorted(Path(directory).glob("*.vh")) + sorted(Path(directory).glob("*.svh"))
+    for source in list(sources) + headers:
+        digest.update(str(source).encode())
+        digest.update(Path(source).read_bytes())
+    return digest.hexdigest()
+
+
+def _tail(path, lines=60):
+    try:
+        text = Path(path).read_text(errors="replace").splitlines()
+    except OSError:
+        return "(no log at %s)" % path
+    return "\n".join(text[-lines:]) + "\n(full log: %s)" % path
+
+
+def build(name, waves=False):
+    """Build bv_top for one of BUILDS into build/sim/<name>, once per change of its inputs."""
+    from cocotb_tools import runner as cocotb_runner
+
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+    waves = waves or os.environ.get("WAVES") == "1"
+    parameters = BUILDS[name]
+    build_dir = BUILD_ROOT / name
+    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    with FileLock(str(BUILD_ROOT / (name + ".lock"))):
+        sources, includes, defines = build_sources()
+        stamp = _stamp(sources, includes, defines, dict(parameters, WAVES=int(waves)))
+        stamp_file = build_dir / "build.stamp"
+        executable = build_dir / TOPLEVEL
+        simulator = cocotb_runner.get_runner("verilator")
+        if not (executable.exists() and stamp_file.exists() and stamp_file.read_text() == stamp):
+            if stamp_file.exists():
+                stamp_file.unlink()
+            log_file = build_dir.parent / (name + ".build.log")
+            try:
+                simulator.build(
+                    sources=sources,
+                    includes=includes,
+                    defines=defines,
+                    parameters=parameters,
+                    build_args=BUILD_ARGS,
+                    hdl_toplevel=TOPLEVEL,
+                    build_dir=build_dir,
+                    timescale=("1ns", "1ps"),
+                    waves=waves,
+                    log_file=log_file,
+                )
+            except (RuntimeError, SystemExit) as error:
+                raise RuntimeError("build %s failed:\n%s" % (name, _tail(log_file))) from error
+            stamp_file.write_text(stamp)
+    return simulator, build_dir
+
+
+def run(name, module, testcase, seed, waves=False):
+    """Run one cocotb test of a test module on a build, each run in its own folder."""
+    waves = waves or os.environ.get("WAVES") == "1"
+    simulator, build_dir = build(name, waves)
+    parameters = BUILDS[name]
+    test_dir = build_dir / "run" / ("%s.%s" % (module, testcase))
+    env = {"BV_BUILD": name, "BV_SEED": str(seed)}
+    env.update({"BV_" + key: str(value) for key, value in parameters.items()})
+    log_file = test_dir / "sim.log"
+    try:
+        simulator.test(
+            test_module=module,
+            hdl_toplevel=TOPLEVEL,
+            hdl_toplevel_lang="verilog",
+            testcase=testcase,
+            seed=seed,
+            build_dir=build_dir,
+            test_dir=test_dir,
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + os.environ.get("BV_PLUSARGS", "").split(),
+            extra_env=env,
+            waves=waves,
+            log_file=log_file,
+        )
+    except (RuntimeError, SystemExit) as error:
+        raise AssertionError("%s on build %s failed:\n%s" % (testcase, name, _tail(log_file))) from error
