@@ -22,18 +22,23 @@ module bv_ecn (
     ecn_rsp_tag_s5,
     ecn_mark_valid_s5,
     ecn_mark_queue_s5,
-    ecn_q_ewma
+    ecn_q_ewma,
+    pwr_curve_pend_en,
+    pwr_curve_batch_en,
+    pwr_ewma_en,
+    pwr_rel_s4_en,
+    pwr_rel_s5_en,
+    pwr_curve_s4_en,
+    pwr_curve_s5_en,
+    pwr_lfsr_en
 );
 
   parameter NUM_PORTS = 4;
   parameter NUM_PRIOS = 8;
   parameter NUM_CELLS = 16384;
 
-  // shared include, most of its constants belong to other units
-  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_widths.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_LANES = 2;
   localparam CURVE_K_W = NUM_CURVES * (NUM_SEGS + 1) * CNT_W;
@@ -65,6 +70,14 @@ module bv_ecn (
   output [NUM_LANES-1:0] ecn_mark_valid_s5;
   output [NUM_LANES*QIDX_W-1:0] ecn_mark_queue_s5;
   output [NUM_QUEUES*EWMA_W-1:0] ecn_q_ewma;
+  input pwr_curve_pend_en;
+  input pwr_curve_batch_en;
+  input [NUM_QUEUES-1:0] pwr_ewma_en;
+  input [NUM_LANES-1:0] pwr_rel_s4_en;
+  input [NUM_LANES-1:0] pwr_rel_s5_en;
+  input [NUM_LANES-1:0] pwr_curve_s4_en;
+  input [NUM_LANES-1:0] pwr_curve_s5_en;
+  input [NUM_LANES-1:0] pwr_lfsr_en;
 
   // curve set of the batch in s4
   reg commit_q1;
@@ -83,11 +96,20 @@ module bv_ecn (
   // A commit can follow another by two cycles, which would overwrite a single
   // delayed copy before the older set's last batch reaches s4. The pending copy
   // holds the newer set until then.
+  wire pend_gclk;
+
+  bv_clk_gate u_pend_gate (
+      .clk(clk),
+      .en(pwr_curve_pend_en),
+      .test_en(1'b0),
+      .gclk(pend_gclk)
+  );
+
   reg [CURVE_K_W-1:0] pend_curve_k;
   reg [CURVE_P_W-1:0] pend_curve_p;
   reg [CURVE_SLOPE_W-1:0] pend_curve_slope;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge pend_gclk or negedge rst_n) begin
     if (!rst_n) begin
       pend_curve_k <= {CURVE_K_W{1'b0}};
       pend_curve_p <= {CURVE_P_W{1'b0}};
@@ -99,11 +121,20 @@ module bv_ecn (
     end
   end
 
+  wire batch_gclk;
+
+  bv_clk_gate u_batch_gate (
+      .clk(clk),
+      .en(pwr_curve_batch_en),
+      .test_en(1'b0),
+      .gclk(batch_gclk)
+  );
+
   reg [CURVE_K_W-1:0] batch_curve_k;
   reg [CURVE_P_W-1:0] batch_curve_p;
   reg [CURVE_SLOPE_W-1:0] batch_curve_slope;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge batch_gclk or negedge rst_n) begin
     if (!rst_n) begin
       batch_curve_k <= {CURVE_K_W{1'b0}};
       batch_curve_p <= {CURVE_P_W{1'b0}};
@@ -155,10 +186,19 @@ module bv_ecn (
           ({{EWMA_FRAC{1'b0}}, depth_end_s3} << ewma_shift);
 
       // stage s4
+      wire s4_gclk;
+
+      bv_clk_gate u_s4_gate (
+          .clk(clk),
+          .en(pwr_rel_s4_en[lane]),
+          .test_en(1'b0),
+          .gclk(s4_gclk)
+      );
+
       reg valid_s4;
       reg compare_s4;
 
-      always @(posedge clk or negedge rst_n) begin
+      always @(posedge s4_gclk or negedge rst_n) begin
         if (!rst_n) begin
           valid_s4   <= 1'b0;
           compare_s4 <= 1'b0;
@@ -172,7 +212,7 @@ module bv_ecn (
       reg [ TAG_W-1:0] tag_s4;
       reg [QIDX_W-1:0] queue_s4;
 
-      always @(posedge clk) begin
+      always @(posedge s4_gclk) begin
         if (adm_rel_valid_s3[lane]) begin
           error_s4 <= adm_rel_error_s3[lane*RERR_W+:RERR_W];
           tag_s4   <= adm_rel_tag_s3[lane*TAG_W+:TAG_W];
@@ -181,10 +221,19 @@ module bv_ecn (
       end
 
       // stage s5
+      wire s5_gclk;
+
+      bv_clk_gate u_s5_gate (
+          .clk(clk),
+          .en(pwr_rel_s5_en[lane]),
+          .test_en(1'b0),
+          .gclk(s5_gclk)
+      );
+
       reg valid_s5;
       reg compare_s5;
 
-      always @(posedge clk or negedge rst_n) begin
+      always @(posedge s5_gclk or negedge rst_n) begin
         if (!rst_n) begin
           valid_s5   <= 1'b0;
           compare_s5 <= 1'b0;
@@ -198,7 +247,7 @@ module bv_ecn (
       reg [ TAG_W-1:0] tag_s5;
       reg [QIDX_W-1:0] queue_s5;
 
-      always @(posedge clk) begin
+      always @(posedge s5_gclk) begin
         if (valid_s4) begin
           error_s5 <= error_s4;
           tag_s5   <= tag_s4;
@@ -215,6 +264,8 @@ module bv_ecn (
           .NUM_CELLS(NUM_CELLS)
       ) u_curve (
           .clk(clk),
+          .curve_s4_en(pwr_curve_s4_en[lane]),
+          .curve_s5_en(pwr_curve_s5_en[lane]),
           .curve_eval_s3(lane_compare_s3[lane]),
           .curve_sel_s3(adm_rel_curve_s3[lane*CURVE_SEL_W+:CURVE_SEL_W]),
           .curve_depth_s3(depth_s3),
@@ -238,6 +289,7 @@ module bv_ecn (
       ) u_lfsr (
           .clk(clk),
           .rst_n(rst_n),
+          .lfsr_en(pwr_lfsr_en[lane]),
           .lfsr_advance(lane_compare_s5[lane]),
           .lfsr_word(lane_lfsr[lane*PROB_W+:PROB_W])
       );
@@ -263,14 +315,22 @@ module bv_ecn (
 
       wire hit_lane0;
       wire hit_lane1;
+      wire ewma_gclk;
       reg [EWMA_W-1:0] ewma_q;
 
       assign hit_lane0 = lane_ewma_update[0] && (adm_rel_queue_s3[0+:QIDX_W] == QUEUE_ID);
       assign hit_lane1 = lane_ewma_update[1] && (adm_rel_queue_s3[QIDX_W+:QIDX_W] == QUEUE_ID);
       assign ewma_update[queue] = hit_lane0 || hit_lane1;
 
+      bv_clk_gate u_ewma_gate (
+          .clk(clk),
+          .en(pwr_ewma_en[queue]),
+          .test_en(1'b0),
+          .gclk(ewma_gclk)
+      );
+
       // both lanes on one queue compute the same value, lane 0 is taken
-      always @(posedge clk or negedge rst_n) begin
+      always @(posedge ewma_gclk or negedge rst_n) begin
         if (!rst_n) begin
           ewma_q <= {EWMA_W{1'b0}};
         end else if (ewma_update[queue]) begin

@@ -1,5 +1,7 @@
 module bv_ecn_curve (
     clk,
+    curve_s4_en,
+    curve_s5_en,
     curve_eval_s3,
     curve_sel_s3,
     curve_depth_s3,
@@ -14,11 +16,8 @@ module bv_ecn_curve (
   parameter NUM_PRIOS = 8;
   parameter NUM_CELLS = 16384;
 
-  // shared include, most of its constants belong to other units
-  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_widths.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_KNEES = NUM_SEGS + 1;
   localparam DIFF_W = CNT_W + 1;
@@ -31,6 +30,8 @@ module bv_ecn_curve (
   localparam [PROB_W-1:0] PROB_FULL = {PROB_W{1'b1}};
 
   input clk;
+  input curve_s4_en;
+  input curve_s5_en;
   input curve_eval_s3;
   input [CURVE_SEL_W-1:0] curve_sel_s3;
   input [CNT_W-1:0] curve_depth_s3;
@@ -107,11 +108,20 @@ module bv_ecn_curve (
     end
   end
 
+  wire s4_gclk;
+
+  bv_clk_gate u_s4_gate (
+      .clk(clk),
+      .en(curve_s4_en),
+      .test_en(1'b0),
+      .gclk(s4_gclk)
+  );
+
   reg [  CNT_W-1:0] offset_s4;
   reg [ PROB_W-1:0] start_s4;
   reg [SLOPE_W-1:0] slope_s4;
 
-  always @(posedge clk) begin
+  always @(posedge s4_gclk) begin
     if (curve_eval_s3) begin
       offset_s4 <= seg_offset;
       start_s4  <= seg_start;
@@ -130,9 +140,18 @@ module bv_ecn_curve (
   assign prob_sum = {2'b00, term_low} + {2'b00, term_high} + {{(SUM_W - PROB_W) {1'b0}}, start_s4};
   assign prob = (|prob_sum[SUM_W-1:PROB_W]) ? PROB_FULL : prob_sum[PROB_W-1:0];
 
+  wire s5_gclk;
+
+  bv_clk_gate u_s5_gate (
+      .clk(clk),
+      .en(curve_s5_en),
+      .test_en(1'b0),
+      .gclk(s5_gclk)
+  );
+
   reg [PROB_W-1:0] prob_s5;
 
-  always @(posedge clk) begin
+  always @(posedge s5_gclk) begin
     if (curve_eval_s4) begin
       prob_s5 <= prob;
     end

@@ -1,6 +1,7 @@
 module bv_ecn_lfsr (
     clk,
     rst_n,
+    lfsr_en,
     lfsr_advance,
     lfsr_word
 );
@@ -10,16 +11,14 @@ module bv_ecn_lfsr (
   parameter NUM_CELLS = 16384;
   parameter LANE = 0;
 
-  // shared include, most of its constants belong to other units
-  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_widths.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [PROB_W-1:0] SEED = (LANE == 0) ? LFSR_SEED_0 : LFSR_SEED_1;
 
   input clk;
   input rst_n;
+  input lfsr_en;
   input lfsr_advance;
   output [PROB_W-1:0] lfsr_word;
 
@@ -35,9 +34,18 @@ module bv_ecn_lfsr (
     end
   endfunction
 
+  wire lfsr_gclk;
+
+  bv_clk_gate u_gate (
+      .clk(clk),
+      .en(lfsr_en),
+      .test_en(1'b0),
+      .gclk(lfsr_gclk)
+  );
+
   reg [PROB_W-1:0] lfsr_q;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge lfsr_gclk or negedge rst_n) begin
     if (!rst_n) begin
       lfsr_q <= SEED;
     end else if (lfsr_advance) begin

@@ -12,18 +12,17 @@ module bv_stat (
     csr_stat_index,
     stat_csr_ack,
     stat_csr_data,
-    stat_init_done
+    stat_init_done,
+    pwr_stat_acc_en,
+    pwr_stat_bank_en
 );
 
   parameter NUM_PORTS = 4;
   parameter NUM_PRIOS = 8;
   parameter NUM_CELLS = 16384;
 
-  // shared include, most of its constants belong to other units
-  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_widths.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_LANES = 2;
   localparam EVENT_W = 2;
@@ -52,6 +51,8 @@ module bv_stat (
   output stat_csr_ack;
   output [STAT_W-1:0] stat_csr_data;
   output stat_init_done;
+  input [NUM_STAT-1:0] pwr_stat_acc_en;
+  input pwr_stat_bank_en;
 
   // bank sweep after reset
   reg sweep_active;
@@ -77,14 +78,6 @@ module bv_stat (
 
   assign apb_issue = csr_stat_req && !req_taken && !sweep_active;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_taken <= 1'b0;
-    end else if (apb_issue || stat_csr_ack) begin
-      req_taken <= apb_issue;
-    end
-  end
-
   // flush pointer
   reg [STAT_IDX_W-1:0] flush_ptr;
   wire slot_free;
@@ -96,6 +89,35 @@ module bv_stat (
       flush_ptr <= {STAT_IDX_W{1'b0}};
     end else if (slot_free) begin
       flush_ptr <= (flush_ptr == LAST_ENTRY) ? {STAT_IDX_W{1'b0}} : flush_ptr + 1'b1;
+    end
+  end
+
+  // bank and its control, clocked from an issue to the acknowledge
+  wire [NUM_STAT-1:0] acc_request;
+  wire flush_pending;
+  reg wb_valid;
+  reg fwd_hit;
+  reg ack_q;
+  wire bank_gate_en;
+  wire bank_gclk;
+
+  assign flush_pending = acc_request[flush_ptr];
+  assign bank_gate_en = pwr_stat_bank_en || sweep_active || flush_pending || wb_valid ||
+      fwd_hit || ack_q;
+
+  bv_clk_gate u_bank_gate (
+      .clk(clk),
+      .en(bank_gate_en),
+      .test_en(1'b0),
+      .gclk(bank_gclk)
+  );
+
+  // request taken
+  always @(posedge bank_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_taken <= 1'b0;
+    end else if (apb_issue || stat_csr_ack) begin
+      req_taken <= apb_issue;
     end
   end
 
@@ -140,8 +162,9 @@ module bv_stat (
 
   // accumulators
   wire [NUM_STAT*ACC_W-1:0] acc_flat;
-  wire [NUM_STAT-1:0] acc_request;
   wire [NUM_STAT-1:0] acc_clear;
+  wire [NUM_STAT-1:0] acc_update;
+  wire [NUM_STAT-1:0] acc_gate_en;
 
   genvar entry;
   generate
@@ -150,6 +173,7 @@ module bv_stat (
 
       wire [EVENT_W-1:0] events;
       wire [  ACC_W-1:0] acc_base;
+      wire               acc_gclk;
       reg  [  ACC_W-1:0] acc_q;
 
       assign events = entry_events[entry*EVENT_W+:EVENT_W];
@@ -159,11 +183,23 @@ module bv_stat (
       assign acc_request[entry] = acc_q[ACC_W-1];
       assign acc_clear[entry] = (apb_issue && (csr_stat_index == ENTRY_ID)) ||
           (slot_free && (flush_ptr == ENTRY_ID) && acc_request[entry]);
+      assign acc_update[entry] = acc_clear[entry] || (events != {EVENT_W{1'b0}});
 
-      always @(posedge clk or negedge rst_n) begin
+      // the flush clear is decoded here from registers, as bv_pwr sees no pointer
+      assign acc_gate_en[entry] = pwr_stat_acc_en[entry] ||
+          ((flush_ptr == ENTRY_ID) && acc_request[entry]);
+
+      bv_clk_gate u_acc_gate (
+          .clk(clk),
+          .en(acc_gate_en[entry]),
+          .test_en(1'b0),
+          .gclk(acc_gclk)
+      );
+
+      always @(posedge acc_gclk or negedge rst_n) begin
         if (!rst_n) begin
           acc_q <= {ACC_W{1'b0}};
-        end else if (acc_clear[entry] || (events != {EVENT_W{1'b0}})) begin
+        end else if (acc_update[entry]) begin
           acc_q <= acc_base + {{(ACC_W - EVENT_W) {1'b0}}, events};
         end
       end
@@ -177,15 +213,14 @@ module bv_stat (
   wire op_issue;
   wire [STAT_IDX_W-1:0] op_index;
 
-  assign flush_issue = slot_free && acc_request[flush_ptr];
+  assign flush_issue = slot_free && flush_pending;
   assign op_issue = apb_issue || flush_issue;
   assign op_index = apb_issue ? csr_stat_index : flush_ptr;
 
   // write-back stage
-  reg wb_valid;
   reg wb_read;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge bank_gclk or negedge rst_n) begin
     if (!rst_n) begin
       wb_valid <= 1'b0;
       wb_read  <= 1'b0;
@@ -198,7 +233,7 @@ module bv_stat (
   reg [STAT_IDX_W-1:0] wb_index;
   reg [ACC_W-1:0] wb_snapshot;
 
-  always @(posedge clk) begin
+  always @(posedge bank_gclk) begin
     if (op_issue) begin
       wb_index <= op_index;
       wb_snapshot <= acc_flat[op_index*ACC_W+:ACC_W];
@@ -208,13 +243,12 @@ module bv_stat (
   // A read of the entry written in the same cycle cannot see that write, so the
   // written word is forwarded to the operation that made the read.
   wire fwd_next;
-  reg fwd_hit;
   reg [STAT_W-1:0] fwd_word;
   wire [STAT_W-1:0] wb_word;
 
   assign fwd_next = op_issue && wb_valid && (wb_index == op_index);
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge bank_gclk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_hit <= 1'b0;
     end else if (op_issue || fwd_hit) begin
@@ -222,7 +256,7 @@ module bv_stat (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge bank_gclk) begin
     if (fwd_next) begin
       fwd_word <= wb_word;
     end
@@ -252,7 +286,7 @@ module bv_stat (
       .WIDTH(STAT_W),
       .DEPTH(NUM_STAT)
   ) u_bank (
-      .clk(clk),
+      .clk(bank_gclk),
       .wr_en(bank_wr_en),
       .wr_addr(bank_wr_addr),
       .wr_data(bank_wr_data),
@@ -262,10 +296,9 @@ module bv_stat (
   );
 
   // read result
-  reg ack_q;
   reg [STAT_W-1:0] data_q;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge bank_gclk or negedge rst_n) begin
     if (!rst_n) begin
       ack_q <= 1'b0;
     end else if ((wb_valid && wb_read) || ack_q) begin
@@ -273,7 +306,7 @@ module bv_stat (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge bank_gclk) begin
     if (wb_valid && wb_read) begin
       data_q <= wb_total;
     end

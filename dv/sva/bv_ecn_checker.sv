@@ -75,6 +75,17 @@ module bv_ecn_checker (
   // cycles since reset, up to three
   reg [AGE_W-1:0] age;
 
+  // flops start random in simulation, so nothing is checked before the first reset
+  reg reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age <= {AGE_W{1'b0}};
@@ -133,31 +144,31 @@ module bv_ecn_checker (
 
   // configuration sets
   a_commit_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) !(settled && csr_commit && commit_d1));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(settled && csr_commit && commit_d1));
 
   a_cfg_with_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && cfg_changed |-> csr_commit);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) settled && cfg_changed |-> csr_commit);
 
   a_curve_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) age == AGE_MAX |-> batch_matches);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) age == AGE_MAX |-> batch_matches);
 
   c_commit_two_apart :
-  cover property (@(posedge clk) disable iff (!rst_n) csr_commit ##2 csr_commit);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) csr_commit ##2 csr_commit);
 
   // batch fields
   a_weight_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       |adm_rel_valid_s3 |-> adm_ewma_weight_s3 <= EWMA_WEIGHT_MAX);
 
   // response timing
   a_rsp_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) age >= 2 |-> ecn_rsp_valid_s5 == valid_d2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) age >= 2 |-> ecn_rsp_valid_s5 == valid_d2);
 
   a_compare_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) age >= 2 |-> lane_compare_s5 == compare_d2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) age >= 2 |-> lane_compare_s5 == compare_d2);
 
   a_mark_stat :
-  assert property (@(posedge clk) disable iff (!rst_n) ecn_mark_valid_s5 == ecn_rsp_mark_s5);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ecn_mark_valid_s5 == ecn_rsp_mark_s5);
 
   genvar lane;
   generate
@@ -181,32 +192,32 @@ module bv_ecn_checker (
 
       // error codes
       a_error_code :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           adm_rel_valid_s3[lane] |-> error_s3 inside {RERR_NONE, RERR_MALFORMED, RERR_COUNT});
 
       // lfsr lane
       a_lfsr_nonzero :
-      assert property (@(posedge clk) disable iff (!rst_n) lfsr != {PROB_W{1'b0}});
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lfsr != {PROB_W{1'b0}});
 
       a_lfsr_idle :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           age >= 2 && !compare_prev |-> lfsr == lfsr_prev);
 
       a_lfsr_leap :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           age >= 2 && compare_prev |-> lfsr == lfsr_leap);
 
       // mark
       a_mark_compared :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           ecn_rsp_mark_s5[lane] |->
           ecn_rsp_valid_s5[lane] && lane_compare_s5[lane] && error_s5 == RERR_NONE);
 
       c_mark :
-      cover property (@(posedge clk) disable iff (!rst_n) ecn_rsp_mark_s5[lane]);
+      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) ecn_rsp_mark_s5[lane]);
 
       c_compared_unmarked :
-      cover property (@(posedge clk) disable iff (!rst_n)
+      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           lane_compare_s5[lane] && !ecn_rsp_mark_s5[lane]);
     end
   endgenerate
@@ -227,7 +238,7 @@ module bv_ecn_checker (
       end
 
       a_ewma_idle :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           age >= 2 && !update_prev |-> ewma == ewma_prev);
 
     end

@@ -54,6 +54,17 @@ module bv_stat_checker (
   // entries written by the sweep
   reg [NUM_STAT-1:0] swept;
 
+  // flops start random in simulation, so nothing is checked before the first reset
+  reg reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       swept <= {NUM_STAT{1'b0}};
@@ -113,47 +124,47 @@ module bv_stat_checker (
 
   // one operation per cycle on the bank
   a_one_operation :
-  assert property (@(posedge clk) disable iff (!rst_n) !(apb_issue && flush_issue));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(apb_issue && flush_issue));
 
   a_no_operation_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_active |-> !apb_issue && !flush_issue);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sweep_active |-> !apb_issue && !flush_issue);
 
   // reset sweep
   a_sweep_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_init_done |-> &swept);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stat_init_done |-> &swept);
 
   a_init_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !stat_init_done |-> init_cycles < INIT_LIMIT);
 
   a_init_stays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       settled && init_done_prev |-> stat_init_done);
 
   // request handshake
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       settled && req_prev && !ack_prev |-> csr_stat_req && csr_stat_index == index_prev);
 
   a_req_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && ack_prev |-> !csr_stat_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) settled && ack_prev |-> !csr_stat_req);
 
   generate
     if (NUM_STAT < (1 << STAT_IDX_W)) begin : g_index_range
       a_index_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           csr_stat_req |-> csr_stat_index <= LAST_ENTRY);
     end
   endgenerate
 
   a_ack_answers :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_csr_ack |-> csr_stat_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stat_csr_ack |-> csr_stat_req);
 
   a_ack_time :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_init_done |-> wait_cycles < ACK_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stat_init_done |-> wait_cycles < ACK_LIMIT);
 
   c_read_meets_flush :
-  cover property (@(posedge clk) disable iff (!rst_n) flush_issue ##1 apb_issue);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) flush_issue ##1 apb_issue);
 
   // accumulators
   genvar entry;
@@ -171,10 +182,10 @@ module bv_stat_checker (
       end
 
       a_acc_limit :
-      assert property (@(posedge clk) disable iff (!rst_n) acc <= ACC_LIMIT);
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acc <= ACC_LIMIT);
 
       a_acc_no_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           settled && !clear_prev |-> acc >= acc_prev);
     end
   endgenerate

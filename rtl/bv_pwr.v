@@ -1,0 +1,192 @@
+module bv_pwr (
+    clk,
+    rst_n,
+    cfg_cg_force,
+    csr_commit,
+    csr_stat_req,
+    csr_stat_index,
+    adm_vrd_valid_s3,
+    adm_drop_queue_s3,
+    adm_hovf_group_s3,
+    adm_rel_valid_s3,
+    adm_rel_ect_s3,
+    adm_rel_ecn_en_s3,
+    adm_rel_ewma_en_s3,
+    adm_rel_queue_s3,
+    ecn_mark_queue_s5,
+    pfc_xoff,
+    pwr_curve_pend_en,
+    pwr_curve_batch_en,
+    pwr_ewma_en,
+    pwr_rel_s4_en,
+    pwr_rel_s5_en,
+    pwr_curve_s4_en,
+    pwr_curve_s5_en,
+    pwr_lfsr_en,
+    pwr_stat_acc_en,
+    pwr_stat_bank_en
+);
+
+  parameter NUM_PORTS = 4;
+  parameter NUM_PRIOS = 8;
+  parameter NUM_CELLS = 16384;
+
+  `include "bv_defs.vh"
+  `include "bv_widths.vh"
+
+  localparam NUM_LANES = 2;
+  localparam DROP_BASE = 0;
+  localparam MARK_BASE = NUM_QUEUES;
+  localparam XOFF_BASE = 2 * NUM_QUEUES;
+  localparam HOVF_BASE = 2 * NUM_QUEUES + NUM_GROUPS;
+
+  input clk;
+  input rst_n;
+  input cfg_cg_force;
+  input csr_commit;
+  input csr_stat_req;
+  input [STAT_IDX_W-1:0] csr_stat_index;
+  input [NUM_LANES-1:0] adm_vrd_valid_s3;
+  input [NUM_LANES*QIDX_W-1:0] adm_drop_queue_s3;
+  input [NUM_LANES*GIDX_W-1:0] adm_hovf_group_s3;
+  input [NUM_LANES-1:0] adm_rel_valid_s3;
+  input [NUM_LANES-1:0] adm_rel_ect_s3;
+  input [NUM_LANES-1:0] adm_rel_ecn_en_s3;
+  input [NUM_LANES-1:0] adm_rel_ewma_en_s3;
+  input [NUM_LANES*QIDX_W-1:0] adm_rel_queue_s3;
+  input [NUM_LANES*QIDX_W-1:0] ecn_mark_queue_s5;
+  input [NUM_GROUPS-1:0] pfc_xoff;
+  output pwr_curve_pend_en;
+  output pwr_curve_batch_en;
+  output [NUM_QUEUES-1:0] pwr_ewma_en;
+  output [NUM_LANES-1:0] pwr_rel_s4_en;
+  output [NUM_LANES-1:0] pwr_rel_s5_en;
+  output [NUM_LANES-1:0] pwr_curve_s4_en;
+  output [NUM_LANES-1:0] pwr_curve_s5_en;
+  output [NUM_LANES-1:0] pwr_lfsr_en;
+  output [NUM_STAT-1:0] pwr_stat_acc_en;
+  output pwr_stat_bank_en;
+
+  // commit delay of the batch curve copy
+  reg commit_q1;
+  reg commit_q2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q1 <= 1'b0;
+      commit_q2 <= 1'b0;
+    end else begin
+      commit_q1 <= csr_commit;
+      commit_q2 <= commit_q1;
+    end
+  end
+
+  assign pwr_curve_pend_en  = cfg_cg_force || csr_commit;
+  assign pwr_curve_batch_en = cfg_cg_force || commit_q2;
+
+  // The error code is left out of the compare candidate, because the count
+  // check behind it is the latest compare of the commit logic.
+  wire [NUM_LANES-1:0] rel_compare_s3;
+
+  assign rel_compare_s3 = adm_rel_valid_s3 & adm_rel_ect_s3 & adm_rel_ecn_en_s3;
+
+  // release lane copies, s4 and s5
+  reg [NUM_LANES-1:0] rel_valid_s4;
+  reg [NUM_LANES-1:0] rel_valid_s5;
+  reg [NUM_LANES-1:0] rel_compare_s4;
+  reg [NUM_LANES-1:0] rel_compare_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_s4   <= {NUM_LANES{1'b0}};
+      rel_valid_s5   <= {NUM_LANES{1'b0}};
+      rel_compare_s4 <= {NUM_LANES{1'b0}};
+      rel_compare_s5 <= {NUM_LANES{1'b0}};
+    end else begin
+      rel_valid_s4   <= adm_rel_valid_s3;
+      rel_valid_s5   <= rel_valid_s4;
+      rel_compare_s4 <= rel_compare_s3;
+      rel_compare_s5 <= rel_compare_s4;
+    end
+  end
+
+  assign pwr_rel_s4_en   = {NUM_LANES{cfg_cg_force}} | adm_rel_valid_s3 | rel_valid_s4;
+  assign pwr_rel_s5_en   = {NUM_LANES{cfg_cg_force}} | rel_valid_s4 | rel_valid_s5;
+  assign pwr_curve_s4_en = {NUM_LANES{cfg_cg_force}} | rel_compare_s3;
+  assign pwr_curve_s5_en = {NUM_LANES{cfg_cg_force}} | rel_compare_s4;
+  assign pwr_lfsr_en     = {NUM_LANES{cfg_cg_force}} | rel_compare_s5;
+
+  // apb read of a statistic clears its accumulator
+  wire [NUM_STAT-1:0] stat_read_hit;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < NUM_STAT; entry = entry + 1) begin : g_entry
+      localparam [STAT_IDX_W-1:0] ENTRY_ID = entry;
+
+      assign stat_read_hit[entry] = csr_stat_req && (csr_stat_index == ENTRY_ID);
+    end
+  endgenerate
+
+  // queue decode, ewma and statistics
+  wire [NUM_QUEUES-1:0] drop_hit;
+  wire [NUM_QUEUES-1:0] mark_hit;
+
+  genvar queue;
+  generate
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
+      localparam [QIDX_W-1:0] QUEUE_ID = queue;
+
+      wire [NUM_LANES-1:0] ewma_lane;
+      wire [NUM_LANES-1:0] drop_lane;
+      wire [NUM_LANES-1:0] mark_lane;
+
+      assign ewma_lane[0] = adm_rel_valid_s3[0] && adm_rel_ewma_en_s3[0] &&
+          (adm_rel_queue_s3[0+:QIDX_W] == QUEUE_ID);
+      assign ewma_lane[1] = adm_rel_valid_s3[1] && adm_rel_ewma_en_s3[1] &&
+          (adm_rel_queue_s3[QIDX_W+:QIDX_W] == QUEUE_ID);
+
+      // any enqueue of the queue may be dropped
+      assign drop_lane[0] = adm_vrd_valid_s3[0] && (adm_drop_queue_s3[0+:QIDX_W] == QUEUE_ID);
+      assign drop_lane[1] = adm_vrd_valid_s3[1] && (adm_drop_queue_s3[QIDX_W+:QIDX_W] == QUEUE_ID);
+
+      // any compared release of the queue may be marked
+      assign mark_lane[0] = rel_compare_s5[0] && (ecn_mark_queue_s5[0+:QIDX_W] == QUEUE_ID);
+      assign mark_lane[1] = rel_compare_s5[1] && (ecn_mark_queue_s5[QIDX_W+:QIDX_W] == QUEUE_ID);
+
+      assign pwr_ewma_en[queue] = cfg_cg_force || (ewma_lane != {NUM_LANES{1'b0}});
+      assign drop_hit[queue] = drop_lane != {NUM_LANES{1'b0}};
+      assign mark_hit[queue] = mark_lane != {NUM_LANES{1'b0}};
+    end
+  endgenerate
+
+  // group decode, statistics
+  wire [NUM_GROUPS-1:0] hovf_hit;
+
+  genvar group;
+  generate
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin : g_group
+      localparam [GIDX_W-1:0] GROUP_ID = group;
+
+      wire [NUM_LANES-1:0] hovf_lane;
+
+      // any enqueue of the group may overflow the headroom
+      assign hovf_lane[0] = adm_vrd_valid_s3[0] && (adm_hovf_group_s3[0+:GIDX_W] == GROUP_ID);
+      assign hovf_lane[1] = adm_vrd_valid_s3[1] && (adm_hovf_group_s3[GIDX_W+:GIDX_W] == GROUP_ID);
+
+      assign hovf_hit[group] = hovf_lane != {NUM_LANES{1'b0}};
+    end
+  endgenerate
+
+  // statistics accumulators and bank
+  wire [NUM_STAT-1:0] stat_event;
+
+  assign stat_event[DROP_BASE+:NUM_QUEUES] = drop_hit;
+  assign stat_event[MARK_BASE+:NUM_QUEUES] = mark_hit;
+  assign stat_event[XOFF_BASE+:NUM_GROUPS] = pfc_xoff;
+  assign stat_event[HOVF_BASE+:NUM_GROUPS] = hovf_hit;
+
+  assign pwr_stat_acc_en = {NUM_STAT{cfg_cg_force}} | stat_event | stat_read_hit;
+  assign pwr_stat_bank_en = cfg_cg_force || csr_stat_req;
+
+endmodule
