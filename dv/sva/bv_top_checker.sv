@@ -85,6 +85,17 @@ module bv_top_checker (
     end
   end
 
+  // outputs are known only after an edge has passed with reset asserted
+  reg reset_applied;
+
+  initial reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (reset_seen && !rst_n) begin
+      reset_applied <= 1'b1;
+    end
+  end
+
   wire checking;
 
   assign checking = rst_n && reset_seen;
@@ -159,7 +170,7 @@ module bv_top_checker (
 
   // quiet through reset and the statistics sweep
   a_quiet_before_init :
-  assert property (@(posedge clk) reset_seen && (!rst_n || !stat_init_done) |->
+  assert property (@(posedge clk) reset_applied && (!rst_n || !stat_init_done) |->
       (enq_ready == '0) && (rel_ready == '0) && (vrd_valid == '0) && (rsp_valid == '0)
       && (pfc_valid == '0) && !pready)
   else $error("bv_top: ready or valid before the statistics sweep ended");
