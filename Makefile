@@ -17,7 +17,7 @@ export BV_TOP ?= bv_top
 LINT := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 ELAB := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test mutants synth pnr clean $(LINT) $(ELAB)
+.PHONY: lint elab test mutants synth synth-commit pnr clean $(LINT) $(ELAB)
 
 lint: $(LINT)
 
@@ -37,6 +37,9 @@ mutants:
 
 synth:
 	syn/run_synth.sh synth default $(PARAMS_default)
+
+synth-commit:
+	syn/commit/run.sh
 
 pnr:
 	syn/run_synth.sh pnr min $(PARAMS_min)
