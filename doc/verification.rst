@@ -1,0 +1,1007 @@
+Belvedere-TM verification
+=========================
+
+The block has one transaction-level reference model, written from the
+interface specification. The top-level tests drive bv_top through its ports
+with cocotb on Verilator, and the commit path has a unit testbench of its own.
+Every test runs with the bound SVA checkers of dv/sva enabled, and every
+expected value comes from the model or from the specification.
+
+Reference model
+---------------
+
+The reference model is a transaction-level Python model of the whole engine in
+``dv/model/bv_model.py``. It is written from the interface specification
+alone, and every expected value in the top-level tests comes from it. Register
+addresses, field positions, codes, seeds and widths are parsed from
+``rtl/include/bv_defs.vh`` and ``rtl/include/bv_widths.vh`` by
+``dv/model/bv_regs.py``, so no number of the register map is typed twice.
+
+The model predicts every verdict and release response, every live counter
+(group and queue counts, EWMA averages, port totals and pool uses), the XOFF
+state, the payload of every PFC stream in every cycle, the statistics, the
+three error counters, ``IRQ_STATUS``, ``irq`` and the read data and
+``pslverr`` of every APB access. It runs any build of the supported range and
+the formal build.
+
+Interface
+~~~~~~~~~
+
+Time is counted in edges of ``clk_core``. For every edge, in increasing order
+and with no edge skipped, the testbench first passes the APB access that
+completes at that edge and then the batch accepted at that edge together with
+the sampled ``pfc_ready`` bits. An empty edge is passed as an empty batch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Result
+   * - ``BvModel(num_ports, num_prios, num_cells)``, ``reset()``
+     - a model in the reset state of the specification
+   * - ``apb_write(edge, addr, data, strb)``
+     - ``pslverr``
+   * - ``apb_read(edge, addr)``
+     - ``(data, pslverr)``. A read-to-clear register returns the events the
+       model has counted and clears them.
+   * - ``rc_accept(edge, addr, value)``
+     - takes the value the bus returned for a read-to-clear register instead,
+       returns false when no counting point can give it, and clears exactly
+       that many events
+   * - ``step(edge, enq, rel, pfc_ready)``
+     - two verdicts and two responses (``Verdict(tag, admit, reason)``,
+       ``Response(tag, mark, error)``, or ``None`` for an empty lane)
+   * - ``pfc_presented(port)``
+     - ``(valid, class_en, quanta)`` presented in the cycle after the edge
+   * - ``counter(name, index)``
+     - a live counter as readable in the cycle after the edge
+   * - ``stat(name, index)``, ``errors(name)``
+     - event totals since reset, never cleared by reads
+   * - ``irq_status()``, ``irq()``
+     - the status bits and the interrupt level
+
+Requests are ``EnqOp`` and ``RelOp`` dataclasses. Fields are cut to their port
+widths before use, so a length of 64 is seen as 0 and answered ``MALFORMED``.
+
+Ordering and lags
+~~~~~~~~~~~~~~~~~
+
+The model keeps two copies of every count. The exact copy is the state left by
+the last batch and is the only one that decisions read. The releases of a
+batch are checked against the exact copy first, with release lane 1 reduced by
+what lane 0 returns. The enqueues are then charged one lane after the other,
+and the returns are applied last, so enqueues and releases of one batch never
+see each other. The marking depth is taken before any charge of the batch, and
+each EWMA is updated once after all four operations.
+
+The dynamic thresholds of batch ``n`` use the ingress shared use left by batch
+``n - 2``, which the model keeps as one value shifted at every edge. The pool
+checks read the exact copy. A commit replaces the decoded active set inside
+``apb_write``, so the batch of the same edge already uses it.
+
+Every batch leaves a list of counter changes, which is held for four edges and
+then applied to the visible copy. Counters, ``QCNT_EWMA``, XOFF evaluation and
+APB reads of live counters use the visible copy, which in cycle ``t`` holds
+every batch up to ``t - 4``. XOFF is evaluated at the end of each edge from the
+visible copy and the active set of that cycle, and becomes ``X`` at the next
+edge. Pending bits and refresh timers follow the per-edge equations of the
+specification, with the refresh interval of the previous cycle.
+
+Per-edge work grows with the operations of the batch and with the groups whose
+inputs change. A group is evaluated again only when its own counts, the
+ingress shared use, the configuration or its ``X`` changed, and only pending
+groups and running timers are stepped. ``G_XOFF_CYCLES`` is kept as a start
+edge and a running sum. A run of 200,000 edges with two enqueues and two
+releases at every edge took 13 to 31 seconds on one core of a shared machine,
+the longer time with every group lossless and PFC enabled on every port.
+
+Statistics and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification does not fix the cycle in which an event reaches a
+statistic, an error counter or ``IRQ_STATUS``. The model counts the events of
+batch ``n`` in cycle ``n + 4``, together with the live counters, and counts a
+cycle with ``X`` set in that cycle. A read completing at edge ``e`` returns
+what was counted up to cycle ``e - 1``, and an event counted in cycle ``e``
+goes to the next read. A status bit cleared at the edge where an event of the
+same bit is counted stays set. Because the engine may count at another cycle,
+read-to-clear values and status bits are exact only after the engine has
+been idle for some cycles. In traffic, ``rc_accept`` checks that a value read
+from the engine does not exceed the events not yet read and keeps the model in
+step with the engine.
+
+Not modelled
+~~~~~~~~~~~~
+
+The model has no notion of valid, ready or latency. The testbench queues the
+model's verdicts and responses per lane and checks order and the minimum
+latency itself. The reset sequence (readies low until the statistics bank is
+cleared) and APB wait states are also left to the testbench, which passes
+each access at its completing edge. ``CTRL.CG_FORCE`` is stored and read back
+but changes nothing. Counts are unbounded integers, so a configuration that
+breaks the configuration rule does not wrap as the engine may. The running
+totals of ``stat`` and ``errors`` do not saturate, while the values returned
+by reads do.
+
+Self-tests
+~~~~~~~~~~
+
+``dv/model/test_model.py`` holds the self-tests of the model. Each directed
+test sets up a small case whose expected values were worked out by hand from
+the equations of the specification. Random tests on fixed seeds check the
+accounting identities in every build, compare the visible copy with the exact
+state of four batches earlier, and recompute ``X``, the pending bits and the
+timers of every group from the specification equations in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Cases
+   * - registers
+     - reset values, ``BUILD`` of three builds, ``pslverr`` cases, field
+       masks, byte strobes, commit with byte lane 0 off
+   * - lossy admission
+     - reserve and shared charges, counter lag of four edges, ``DROP_THRESH``,
+       ``DROP_POOL``, ``MALFORMED`` of each field
+   * - ordering
+     - enqueue lane 1 after lane 0 in reserve and pool, release lane 1 after
+       lane 0, enqueue and release of one batch, release freeing cells for the
+       next batch, threshold lag of two batches, commit at the batch edge
+   * - clamps
+     - alpha codes 0 to 7 with the ``2^CNT_W - 1`` limit, pool and reserve
+       shrunk below use, group threshold below the shared use
+   * - lossless
+     - split into reserve, shared and headroom, ``DROP_HDRM`` by group limit
+       and by pool, headroom pool between lanes, return order, release partly
+       from headroom
+   * - marking
+     - first words of both LFSR lanes at the mark boundary, curve segments,
+       zero-width segment, shift-add slope and saturation, ``K0 = K4``,
+       ``p = 0`` and ``p = 0xFFFF``, depth at batch start, EWMA updates,
+       weight change and weight above 10, EWMA depth for marking
+   * - PFC
+     - XOFF timing, XON offset, empty group with ``TG`` at or below the
+       offset, headroom use, loss of eligibility, take, change during a
+       stall, take meeting a change, refresh expiry, expiry during a stall,
+       take meeting an expiry
+   * - statistics and reset
+     - read-to-clear, a read meeting an event, W1C meeting an event,
+       ``irq``, ``rc_accept``, reset under PFC and marking
+   * - rate
+     - 200,000 edges of two enqueues and two releases in under two minutes
+
+The self-tests run from the repository root.
+
+.. code-block:: text
+
+   python3.11 -m pytest dv/model/test_model.py
+
+Top-level testbench
+-------------------
+
+The top-level testbench drives ``bv_top`` through its ports only and checks
+every verdict, response, PFC request, interrupt and register read against the
+transaction-level reference model (``dv/model/bv_model.py``). It is a cocotb
+testbench in ``dv/tb`` with its tests in ``dv/tests/test_top_*.py``.
+
+Builds
+~~~~~~
+
+``dv/tb/runner.py`` builds ``bv_top`` with Verilator from ``rtl/bv.f`` and
+every bound checker in ``dv/sva``. Each build has its own folder under
+``build/sim`` and is rebuilt only when a source, an include file or an option
+changes. A file lock around each build makes it safe for several pytest-xdist
+workers to start tests of one build at once, and every test runs in its own
+folder below the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``NUM_PORTS``
+     - ``NUM_PRIOS``
+     - ``NUM_CELLS``
+   * - ``default``
+     - 4
+     - 8
+     - 16384
+   * - ``min``
+     - 1
+     - 4
+     - 4096
+   * - ``max``
+     - 8
+     - 8
+     - 65536
+
+Verilator runs with ``--assert``, ``--x-assign unique`` and
+``--x-initial unique``, and warnings stay fatal. The C++ model is compiled at
+``-O1``. The simulation speed is set by the Python testbench, and ``-O1``
+builds several times faster than the default ``-Os`` and simulated no slower
+in the latency test. Every simulation starts from random register contents
+(``+verilator+rand+reset+2``) with the seed of its test, so a run is
+repeatable.
+
+The testbench drives ``rst_core_n`` high at time zero and low half a clock
+phase later, before the first rising edge, so the asynchronous resets act at
+once as they would at power-on. Note that Verilator can still see a rising
+edge of ``clk_core`` at time zero when the clock starts from a random 1,
+because cocotb applies its first writes after the first evaluation. Bound
+checkers must therefore ignore what they sample before the first reset edge.
+
+Structure
+~~~~~~~~~
+
+One coroutine per clock does all per-cycle work. At each falling edge of
+``clk_core`` it hands the transfers of the rising edge just passed to the
+model and the scoreboard, then drives every input for the next rising edge.
+In the read-only phase that follows it samples every output and works out which
+transfers the next rising edge will make. A transfer is counted when valid and
+ready are both high at a rising edge, and the rising edges are numbered as in
+the ordering model of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Function
+   * - request lanes
+     - ``env.py``
+     - drive ``enqL_*`` and ``relL_*``, from a directed queue or at random with
+       a set valid rate. Valid may drop while a request waits.
+   * - output monitors
+     - ``env.py``
+     - drive ``vrdL_ready``, ``rspL_ready`` and ``pfc_ready`` at random with a set
+       probability, and check that an untaken output holds its payload
+   * - APB driver
+     - ``env.py``
+     - APB4 setup and access phases, waits for ``pready``, records ``pslverr``,
+       optional idle cycles between accesses
+   * - traffic generator
+     - ``traffic.py``
+     - random groups and queues with hot queues, mixed lengths, ECT flags and
+       a small share of malformed requests
+   * - buffer and scheduler
+     - ``traffic.py``
+     - store each packet when its admit verdict is taken, release the oldest
+       packet of a randomly chosen queue
+   * - configuration
+     - ``config.py``
+     - software view of the shadow set, random configurations that obey the
+       configuration rule, and the shrink, wait, grow order of a change
+   * - scoreboard
+     - ``scoreboard.py``
+     - calls the model for every edge and compares all outputs
+   * - scenarios
+     - ``scenarios.py``
+     - random traffic, commits under traffic, reset under load and the end of
+       test checks
+
+Register addresses and fields are taken from ``rtl/include/bv_defs.vh``
+through ``dv/model/bv_regs.py``.
+
+Checks
+~~~~~~
+
+For every edge the scoreboard passes a completed APB access, then the batch of
+accepted requests and the sampled ``pfc_ready`` bits, to the model. Verdicts
+and responses are queued per lane and compared in order with what the outputs
+hand over. A verdict taken fewer than 5 cycles after its request, or a
+response fewer than 7, is an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Observed
+     - Compared
+   * - verdict and response
+     - tag, admit and reason, or tag, mark and error, in request order per lane
+   * - PFC streams
+     - valid, class enables and quanta of every port in every cycle. Quanta
+       are read in cycles with a class enabled and in every eighth cycle.
+   * - APB
+     - ``pslverr`` of every access, read data of every register except those
+       that clear on read, and the wait states (at most 8 cycles out of reset)
+   * - statistics and error counters
+     - each read must not exceed the events not yet read. At the end of a
+       test, with nothing in flight and PFC disabled, every entry is read once
+       more and the reads of each must add up to the model's event total.
+   * - ``IRQ_STATUS`` and ``irq``
+     - compared with the model only after 12 edges without an error event,
+       because the specification does not fix the cycle in which an error
+       sets its status bit
+   * - live counters
+     - read through APB at checkpoints and at the end, each compared with the
+       model, then checked for conservation
+   * - reset
+     - request readies, output valids, ``pfc_valid`` and ``pready`` low while
+       ``rst_core_n`` is low, no output valid until ready, and ready within
+       ``NUM_STAT + 8`` cycles of release
+
+Conservation requires that the ingress view (``GR + GS + GH``), the egress
+view (``QR + QS``), both sets of port totals and the cells held in the buffer
+model agree, that the pool uses equal the sums of their counters, and that no
+count exceeds ``NUM_CELLS``.
+
+A random release that must fail is built on a group that random traffic never
+uses, so it always answers ``COUNT`` and never takes cells from a stored
+packet.
+
+Scenarios
+~~~~~~~~~
+
+A scenario is a coroutine that takes the environment. ``scenarios.run``
+resets the engine, waits for ready, runs the scenario and fails the test with
+the first mismatches. The environment gives a scenario these calls:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Effect
+   * - ``enqueue``, ``release``, ``release_fields``
+     - queue a directed request on a lane and return its ticket
+   * - ``send``
+     - enqueue one packet and wait for its verdict
+   * - ``batch``
+     - offer up to two enqueues and two releases that must be accepted at one
+       edge
+   * - ``set_traffic``, ``set_ready``
+     - valid rates of the random request lanes, ready probabilities of the
+       outputs
+   * - ``read``, ``write``, ``submit``
+     - APB accesses, waited for or queued
+   * - ``apply``
+     - write the registers of a configuration that changed, then commit
+   * - ``sweep``, ``conservation``, ``statistics``
+     - read and check live counters, or read every statistic
+   * - ``cycles``, ``until``, ``done``, ``drain``
+     - wait for cycles, a condition, outputs, or an idle engine
+   * - ``reset``
+     - assert ``rst_core_n`` for some cycles in mid-traffic
+
+A ticket records the accepting edge, the model's outcome and the output seen.
+New tests (PFC incast, marking and statistics) add scenarios in the same form.
+
+Running
+~~~~~~~
+
+The tests run under pytest from the repository root.
+
+.. code-block:: text
+
+   python3.11 -m pytest -n 4 dv/tests
+
+``WAVES=1`` records a VCD trace, ``BV_MAX_ERRORS`` sets how many mismatches
+end a test early (200 by default) and ``BV_PLUSARGS`` adds simulator
+plusargs. A failing test writes every mismatch to ``scoreboard_errors.txt`` in
+its run folder (``build/sim/<build>/run/<module>.<test>``), next to
+``sim.log``. A mismatching live counter read also gives the model's value one
+cycle earlier, to tell a timing offset from a wrong count.
+
+Top-level test plan
+-------------------
+
+Every test has a fixed seed. The random tests use a random configuration that
+obeys the configuration rule, random valid on every request lane and random
+ready on every output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - What it checks
+     - Covers
+   * - ``test_random_lossy``
+     - default, min, max
+     - 8,000 cycles of mixed lossy traffic with backpressure, malformed
+       requests and releases answered ``COUNT``, counter sweeps and
+       statistic reads under traffic, then every packet released, all
+       counters zero and statistic totals
+     - milestone 1 random traffic, DR3
+   * - ``test_random_commits``
+     - default, max
+     - 12,000 cycles with lossless groups, PFC and marking enabled, and four
+       configuration changes under traffic in the shrink, wait, grow order
+     - commits under traffic, DR3
+   * - ``test_reset_under_load``
+     - default, min
+     - reset in mid-traffic, an APB access held over the reset and all four
+       request lanes valid through it, so that they complete in the first
+       ready cycle, every packet admitted before the reset released again and
+       answered ``COUNT``, conservation after it, then traffic again
+     - DR16, reset under load
+   * - ``test_latency``
+     - default
+     - every output ready, both enqueue lanes valid every cycle. Each verdict
+       comes 5 cycles and each response 7 cycles after its request (at most 6
+       to the verdict is required), request readies never fall, and two
+       enqueues are accepted per cycle. The measured range is printed.
+     - DR14
+   * - ``test_directed[both_views]``
+     - default
+     - reserve and shared charges of a group and a queue with different
+       reserves, returns in reverse order in both views, two enqueues of one
+       batch, an enqueue and a release of one batch
+     - accounting rules, DR1 model check
+   * - ``test_directed[four_operations]``
+     - default
+     - two enqueues and two releases of one batch on one group and one queue
+     - requests that meet
+   * - ``test_directed[pool_exact]``
+     - default
+     - lane 1 gets only what lane 0 left in the pool, and a release frees
+       cells for the next batch only
+     - ordering rules 2 and 4
+   * - ``test_directed[threshold_lag]``
+     - default
+     - thresholds of batch ``n`` leave out batch ``n - 1`` and include batch
+       ``n - 2``, and both lanes share one threshold
+     - ordering rule 3
+   * - ``test_directed[reasons_and_errors]``
+     - default, min
+     - every verdict reason and release error, the three error counters, queue
+       drop and group overflow statistics, ``IRQ_STATUS`` and ``irq``
+     - codes and errors
+   * - ``test_directed[commit_same_edge]``
+     - default
+     - a commit that completes at an edge where both enqueue lanes are accepted
+       applies to both, not to the edge before, and a shadow write alone
+       changes nothing
+     - corner case of a commit between the lanes, ordering rule 5
+   * - ``test_directed[alpha_lowered]``
+     - default
+     - alpha cut below a queue's occupancy drops until the queue drains under
+       the new threshold
+     - corner case of alpha lowered
+   * - ``test_directed[headroom_release]``
+     - default
+     - a packet across reserve, shared and headroom, released before a later
+       packet of its group, returns headroom first
+     - corner case of a release partly in headroom
+   * - ``test_directed[reserve_beside_threshold]``
+     - default
+     - a queue under its reserve is admitted while its neighbour sits at its
+       threshold
+     - DR1
+   * - ``test_directed[pool_and_reserve_cut]``
+     - default
+     - shared pool size cut below its use, then group and queue reserves cut
+       with cells in them, conservation after each step
+     - DR8
+   * - ``test_directed[headroom_beside_lossy]``
+     - default
+     - three lossless groups into one queue fill headroom, then a lossy packet
+       to another queue is admitted on the free shared pool
+     - headroom and shared pools kept apart
+   * - ``test_directed[headroom_limit_lowered]``
+     - default
+     - a lossless packet that needs no headroom is admitted although its group
+       is over a lowered headroom limit, and one that needs headroom is not
+     - headroom check only when ``h > 0``
+   * - ``test_directed[reserve_over_threshold]``
+     - default
+     - a lossy packet inside its queue reserve is admitted although the queue's
+       shared use is over its threshold
+     - ``thresh_ok`` when ``e = 0``
+   * - ``test_apb_map``
+     - default, min
+     - reset value of every register, field widths written all ones, every
+       byte strobe pattern, ``pslverr`` for unlisted, outside-the-build,
+       misaligned and read-only addresses with nothing changed, W1C, read to
+       clear, commit with bit 0 clear, shadow read back
+     - register map
+
+Lossless, marking and statistics tests
+--------------------------------------
+
+The PFC, marking and statistics tests (``dv/tests/test_top_pfc.py``,
+``test_top_ecn.py`` and ``test_top_stat.py``) run on the top-level
+environment without changes to it. The scoreboard checks every verdict,
+response, register read and PFC payload against the reference model as in the
+other top-level tests, and each test adds checks of its own that are worked
+out from the interface specification.
+
+MAC model
+~~~~~~~~~
+
+``dv/tb/mac.py`` replaces the random ``pfc_ready`` of the environment with a
+model of the MAC of every port. ``MacEnv`` is the environment with this model
+and with hooks that a test can run in every cycle. Line rate is 100 Gb/s at
+333 MHz, which is 37.5 bytes per cycle, and a frame occupies the wire for its
+length plus 20 bytes of preamble and gap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Behaviour
+   * - request stream
+     - ``pfc_ready`` of each port is open, held low, or stalled at random.
+       A random stall starts in a ready cycle with a set probability and lasts
+       the wire time of a whole frame of 64 to 9,216 bytes (up to 247 cycles).
+       The first cycle after a stall is always ready, because a pause frame
+       goes out between data frames. A take makes the stream busy for the
+       3 cycles of a 64-byte pause frame.
+   * - takes
+     - every transfer is recorded with its edge, class enables and quanta
+   * - link partner
+     - each port and priority has a pause timer that acts on a taken payload
+       a set delay after the take. Quanta ``q`` pause the priority for
+       ``q`` times 512 bit times (1.71 cycles each), and quanta 0 end the
+       pause.
+   * - trace
+     - on request, the presented payload of every cycle in which it changes
+
+Incast
+~~~~~~
+
+Ports 0, 1 and 2 send on priority 3, whose group profile is lossless, to
+queue 3 of port 3. Each link partner starts frames back to back at line rate
+while its priority is not paused. Half of the frames are 64 bytes, and the
+others are spread up to 9,216 bytes. Port 3 releases the oldest packet of the
+queue at its own line rate. Every request stream stalls at random with a
+probability of 0.02 per cycle, and every partner acts on a pause frame
+100 cycles after the take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``SHARED_POOL_SIZE``
+     - 1,500
+   * - group profile of the incast groups
+     - reserve 8, alpha 1/4, ``XON_OFFSET`` 32, ``HDRM_LIMIT`` 197
+   * - ``HDRM_POOL_SIZE``
+     - 591 (three times the limit)
+   * - ``PFC_QUANTA``, ``PFC_REFRESH``
+     - ``0x0400`` (1,748 cycles), 600 cycles
+
+The headroom of a group must hold every cell that can arrive between the
+crossing and the moment the partner stops. The window is the sum of these
+terms, 360 cycles in the incast:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - batches already charged when the crossing lands
+     - 4
+   * - XOFF presentation bound of the requirements
+     - 4
+   * - longest stall of the request stream (one 9,216-byte frame)
+     - 247
+   * - pause frame in progress
+     - 3
+   * - reaction delay of the partner
+     - 100
+   * - wait for a free enqueue lane
+     - 2
+
+Minimum frames put the most cells on the wire, one cell per 2.24 cycles, so
+the limit is the window times 0.446 cells per cycle, rounded up, plus one
+maximum frame (36 cells) that is already on the wire. The quanta must outlast
+a refresh interval, a stall, a pause frame and the delay, so that a partner
+never resumes while its group stays in XOFF.
+
+The test measures the XOFF latency from the counters alone. After each batch
+it evaluates the set and clear conditions of the specification on the
+counters as the model leaves them, which the engine shows 4 edges later. The
+first cycle in which a group out of XOFF meets the set condition is the edge
+where the crossing update lands. The latency runs from that edge to the first
+cycle in which the port presents the priority with nonzero quanta. The XOFF
+state derived this way is also compared with the model in every cycle.
+
+Test plan
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - What it checks
+     - Covers
+   * - ``test_incast``
+     - default
+     - 20,000 cycles of the incast above. No lossless frame is dropped, every
+       crossing is presented within 4 cycles of its update landing, at least
+       10 crossings occur and a maximum-frame stall is seen. Counters are
+       empty after the drain, and statistic reads add up to the model's
+       totals with PFC disabled.
+     - milestone 2, DR10, DR13
+   * - ``test_directed[refresh_while_stalled]``
+     - default
+     - a refresh timer expires while the stream is held low. The request
+       rises ``PFC_REFRESH`` cycles after the take and holds its payload
+       through the stall, is taken at the first ready edge, and the timer
+       reloads from that take.
+     - corner case of a refresh under a stall
+   * - ``test_directed[change_during_stall]``
+     - default
+     - XOFF then XON, and XON then XOFF, under a stalled stream. The payload
+       changes while valid stays high, and one take delivers only the newer
+       state.
+     - newer state replaces an older one, DR10
+   * - ``test_directed[commit_lossy]``
+     - default
+     - a commit that makes a group in XOFF lossy. Exactly one XON is taken,
+       at the second edge after the commit, and no refresh follows.
+     - DR9
+   * - ``test_directed[pfc_disabled]``
+     - default
+     - the same with ``PFC_CTRL.ENABLE`` cleared
+     - DR9
+   * - ``test_directed[empty_group]``
+     - default
+     - with the whole pool taken by a lossy group, an empty lossless group
+       with a threshold of 0 is not in XOFF. A group with 2 shared cells and
+       an XON level of 0 stays in XOFF, and leaves it with one XON once
+       empty, although its threshold is below its ``XON_OFFSET``.
+     - DR2
+   * - ``test_directed[reset_in_xoff]``
+     - default
+     - reset while a group is in XOFF with a refresh pending on a held
+       stream. An APB access and two enqueues held over the reset complete in
+       the first ready cycle, no PFC request follows the reset, and the group
+       crosses again once configured.
+     - reset in mid-operation
+   * - ``test_marking[instantaneous]``, ``test_marking[ewma]``
+     - default
+     - mark fraction at 9 depths along one four-segment curve over 100,000
+       releases per depth, within 1 percentage point of the curve, checked
+       with NumPy. Every mark is compared with the model. The queue is held
+       at each depth with two enqueues and two releases of one cell in every
+       batch, and in EWMA mode (weight 3) the average settles before the
+       count starts.
+     - milestone 3, DR5
+   * - ``test_directed[kmin_equals_kmax]``
+     - default
+     - ``K0`` to ``K4`` equal, releases at depths 42 down to 38 mark exactly
+       at and above the step
+     - corner case of Kmin equal to Kmax
+   * - ``test_directed[pmax_full]``
+     - default
+     - a segment that starts at ``0xFFFF`` and one that saturates to it mark
+       every one of 4,000 releases each
+     - corner case of Pmax at 100%
+   * - ``test_directed[never_marked]``
+     - default
+     - non-ECT releases, releases of an ECN-disabled queue and releases
+       answered with an error are never marked, mixed with compared releases
+       so that a lane that steps when it must hold still is caught
+     - marking rules, LFSR lanes
+   * - ``test_directed[ewma_converges]``
+     - default
+     - a queue held at 100 cells from an average of 0. Every read of
+       ``QCNT_EWMA`` lies on the path of the update formula, and the average
+       settles at its fixed point.
+     - DR5
+   * - ``test_directed[two_in_one_batch]``
+     - default
+     - two releases of one queue in one batch both mark at the start depth
+       of a step, and in EWMA mode the average takes one update
+     - DR7, requests that meet
+   * - ``test_directed[back_to_back_ewma]``
+     - default
+     - releases of one queue in three consecutive batches at weight 0 see
+       the averages 21, 20 and 19 against a step at 20 and mark 1, 1 and 0
+     - DR4
+   * - ``test_directed[weight_change]``
+     - default
+     - weights 7, 10, 0, 15 and 2 committed while a queue is held at a
+       settled depth leave ``QCNT_EWMA`` unchanged
+     - EWMA weight change
+   * - ``test_statistics``
+     - default, min
+     - 12,000 cycles of every request lane valid and every output ready with
+       a configuration in which most operations count (drops of all three
+       kinds, marks at probability ``0xFFFF``, headroom overflows, malformed
+       requests, releases answered ``COUNT``, groups in XOFF). Statistics are
+       read back to back under traffic, and every kind is read at an edge
+       where one of its events lands. The reads of every statistic and error
+       counter add up to the model's total.
+     - clear-on-read, DR6
+
+Results
+~~~~~~~
+
+The figures below come from the default build unless noted.
+
+.. list-table:: Incast
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - frames and cells admitted
+     - 528 frames, 3,792 cells in 24,467 cycles
+   * - lossless drops
+     - 0
+   * - XOFF crossings
+     - 41
+   * - XOFF latency, worst and mean
+     - 1 cycle, 1.00 cycle (bound 4)
+   * - pause frames taken
+     - 128, of which 87 XOFF
+   * - peak headroom use per group
+     - 41, 50 and 36 cells of 197
+   * - longest stream stall
+     - 247 cycles
+
+.. list-table:: Mark fraction against the curve, 100,000 releases per depth
+   :header-rows: 1
+
+   * - Depth
+     - Probability
+     - Curve
+     - Instantaneous
+     - EWMA
+   * - 64
+     - ``0x0800``
+     - 0.0313
+     - 0.0312
+     - 0.0312
+   * - 90
+     - ``0x1840``
+     - 0.0947
+     - 0.0957
+     - 0.0957
+   * - 128
+     - ``0x3000``
+     - 0.1875
+     - 0.1865
+     - 0.1866
+   * - 150
+     - ``0x4080``
+     - 0.2520
+     - 0.2524
+     - 0.2524
+   * - 192
+     - ``0x6000``
+     - 0.3750
+     - 0.3749
+     - 0.3749
+   * - 230
+     - ``0x8600``
+     - 0.5234
+     - 0.5241
+     - 0.5240
+   * - 256
+     - ``0xA000``
+     - 0.6250
+     - 0.6258
+     - 0.6260
+   * - 280
+     - ``0xD00C``
+     - 0.8127
+     - 0.8127
+     - 0.8126
+   * - 300
+     - ``0xF816``
+     - 0.9691
+     - 0.9691
+     - 0.9690
+
+The largest error is 0.10 percentage points in either mode. Each sweep takes
+about 450,000 cycles with both release lanes busy in every cycle, and the two
+ran in 212 s (instantaneous) and 229 s (EWMA) as parallel pytest workers.
+Every other test of the three files finishes within 20 s.
+
+.. list-table:: Statistics under full event rate, 12,000 cycles
+   :header-rows: 1
+
+   * - Build
+     - Operation events per cycle
+     - Cycles in XOFF, summed over groups
+     - Statistic reads under traffic
+   * - default
+     - 2.83
+     - 11,984
+     - 3,330
+   * - min
+     - 3.08
+     - 8,358
+     - 3,593
+
+Saturation at ``0xFFFFFFFF`` is not tested. A statistic counts at most two
+events per cycle and ``MALFORMED_COUNT`` at most four, so the first saturation
+needs about 10^9 cycles, which is days of simulation at about 2,000 cycles per
+second.
+
+Commit-path unit testbench
+--------------------------
+
+The commit path (``bv_commit``, which holds ``bv_adm`` and ``bv_acct``) is the
+only unit with a testbench of its own. The testbench drives the four S0 lanes
+and the active configuration buses directly and compares the verdicts, release
+results, events and every counter of the unit with the transaction-level
+reference model (``dv/model/bv_model.py``) in every cycle. It is written from
+the interface specification and the unit's port list, and it lives in
+``dv/unit/commit``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Function
+   * - ``test_commit.py``
+     - pytest entry. Builds ``bv_commit`` with Verilator from the file list
+       that holds it (``rtl/commit.f``) and, when present, the bound checker
+       ``dv/sva/bv_commit_checker.sv``, then runs each test with its seed
+   * - ``commit_bench.py``
+     - clock and reset, the per-cycle coroutine, all checks, coverage counts
+       and the three cocotb tests
+   * - ``commit_cfg.py``
+     - configuration in field form, its register writes and ``cfg_*`` buses,
+       random sets and random changes under traffic
+   * - ``commit_stim.py``
+     - batch shapes, admitted packets per flow and the releases taken from
+       them
+
+Each build has its own folder under ``build/unit_commit`` and is rebuilt only
+when a source changes. Verilator runs with ``--assert``, ``--x-assign unique``
+and ``--x-initial unique``, warnings stay fatal, and every simulation starts
+from random register contents (``+verilator+rand+reset+2``) with the seed of
+its test.
+
+Driving the unit
+~~~~~~~~~~~~~~~~
+
+Cycles are numbered as the edges of the ordering model. One coroutine runs at
+every falling edge of ``clk``. In cycle ``n`` it first samples every output,
+then places batch ``n`` on the ``top_*_s0`` lanes, so the unit takes it at edge
+``n + 1`` exactly as it would take its S0 registers. Lanes without an operation
+carry random payloads. The coroutine then hands the APB access completing at
+edge ``n`` and batch ``n`` to ``apb_write`` and ``step`` of the model.
+
+The testbench keeps the configuration twice: as software writes it, one APB
+write per access with two to four cycles between accesses, and as the active
+set it drives on the ``cfg_*`` buses. A ``COMMIT`` write at edge ``n`` changes
+the buses in cycle ``n``, so batch ``n`` uses the new set, as rule 5 of the
+ordering model in the interface specification requires. Random sets keep every
+reserve at or below ``NUM_CELLS / 4`` divided by the number of groups (at most
+256), the shared pool at or below half of ``NUM_CELLS`` and the headroom pool
+at or below a quarter. The configuration rule then holds through any sequence
+of commits, including a cut while cells still sit in a reserve, and no count
+can exceed ``NUM_CELLS``.
+
+Checks
+~~~~~~
+
+All values for batch ``n`` are compared in cycle ``n + 3``, except the end
+depth, which needs the model's counts of cycle ``n + 4`` and is compared one
+cycle later from the value sampled in cycle ``n + 3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Expected value
+     - Checked
+   * - ``adm_vrd_valid_s3``, ``adm_rel_valid_s3``
+     - the lanes of batch ``n``
+     - every cycle
+   * - ``adm_vrd_admit_s3``, ``adm_vrd_reason_s3``, ``adm_vrd_tag_s3``
+     - the model's verdict
+     - valid lanes
+   * - ``adm_rel_error_s3``, ``adm_rel_tag_s3``, ``adm_rel_ect_s3``
+     - the model's response error, the request's tag and ECT bit
+     - valid lanes
+   * - ``adm_rel_queue_s3``, ``adm_rel_curve_s3``, ``adm_rel_ecn_en_s3``,
+       ``adm_rel_ewma_en_s3``
+     - dense queue index and its queue profile in the batch's set
+     - valid lanes without ``MALFORMED``
+   * - ``adm_ewma_weight_s3``
+     - the batch's weight, limited to 10
+     - cycles with a release
+   * - ``adm_drop_valid_s3``, ``adm_hovf_valid_s3``, ``adm_relerr_valid_s3``,
+       ``adm_malformed_s3``
+     - from the verdict reason and the response error
+     - every cycle
+   * - ``adm_drop_queue_s3``, ``adm_hovf_group_s3``
+     - dense queue or group of the request
+     - lanes with the event
+   * - ``acct_rel_depth_s3``
+     - ``QR + QS`` of the release's queue from ``counter()`` in cycle ``n + 3``
+     - valid lanes without ``MALFORMED``
+   * - ``acct_rel_depth_end_s3``
+     - the same from ``counter()`` in cycle ``n + 4``
+     - valid lanes without ``MALFORMED``
+   * - every ``acct_*`` counter bus
+     - ``counter()`` after ``step`` of the same cycle, which includes batches
+       up to ``n - 4``
+     - every cycle, whole bus
+   * - flags and counter buses during reset
+     - zero
+     - every cycle in reset
+
+The model has no port-level view of the unit, so part of the expected values
+comes from the specification. The event flags follow from the verdict reason
+and response error (a drop is every reason but ``ADMIT`` and ``MALFORMED``),
+the queue and group indices follow the dense encoding of the microarchitecture,
+and the profile bits and weight are taken from the active set the testbench
+drives. The depths are read from ``counter()`` at the lag of the pipeline. The
+counter buses are repacked each cycle from the entries the batch four cycles
+back can change, and every entry is read again from the model every 64 cycles.
+
+A failure is logged with the cycle, the batch, the expected and the seen value,
+the batch's four operations and the counts and profiles of its groups and
+queues at the start of the batch. A test stops after 200 failures.
+
+Traffic
+~~~~~~~
+
+Every batch takes one of five shapes: all four operations on one group and one
+queue, both enqueues on one group, both enqueues on one queue, enqueue and
+release lane 0 on one flow, or spread. Most operations go to one to three hot
+groups and queues, which change with each phase of 500 to 5,000 cycles.
+Lengths run from 1 to 63 cells. Admitted packets are kept per flow in arrival
+order, and a release takes a whole packet, part of one, or the whole flow. Each
+phase sets a target occupancy between zero and 1.5 times the configured
+capacity, and releases are small while the buffer is below it. About 5% of the
+releases ask for more cells than the group or queue holds, and 2% of all
+operations are malformed (length 0, or a port, priority or queue outside the
+build). ``mixed_lanes`` doubles both shares.
+
+Configuration changes arrive at random edges while traffic runs. The first
+change after a reset writes a whole random set. Each later one cuts the shared
+or headroom pool below its current use, changes alphas, reserves, headroom
+limits or the lossless bit, moves groups and queues between profiles, or
+changes the marking fields, and some change nothing. A change starts with a
+probability of 1/150 in every cycle without APB traffic (1/60 in
+``mixed_lanes``), its writes follow in random order, and the commit comes 1 to
+40 cycles after the last write.
+
+Tests and seeds
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Seed
+     - Cycles
+     - Traffic
+   * - ``full_rate``
+     - default, min, max
+     - 11, 12, 13
+     - 200,000, 60,000, 40,000
+     - two enqueues and two releases in every cycle
+   * - ``mixed_lanes``
+     - default, min, max
+     - 21, 22, 23
+     - 40,000, 20,000, 20,000
+     - every lane valid at 10 to 90%, idle stretches and more frequent
+       configuration changes
+   * - ``reset_under_traffic``
+     - default, min, max
+     - 31, 32, 33
+     - 30,000, 15,000, 15,000
+     - full rate, four resets asserted at random points in a cycle, and
+       releases of packets admitted before each reset
+
+The default ``full_rate`` run must also reach every split of enqueue lane 0
+while lane 1 is on the same group: for a lossy group, reserve only, reserve and
+shared, and shared only, each admitted, and the threshold and pool drops; for
+a lossless group, every combination of reserve, shared and headroom parts that
+is admitted, and a headroom drop after a headroom or shared and headroom split.
+It must also see lane 1 dropped behind an admitted lane 0 and admitted behind a
+dropped lane 0. The split is worked out from the counts at the start of the
+batch and the shared use of batch ``n - 2``. ``BV_COMMIT_CYCLES`` overrides the
+cycle count of every run.
+
+Not covered
+~~~~~~~~~~~
+
+The unit testbench does not cover the register block, APB decoding or byte
+strobes (the testbench drives the active set itself), request backpressure,
+marking, the EWMA and the LFSR lanes (``bv_ecn``), PFC, the statistics bank
+and the clock enables. Configurations that break the configuration rule are
+not generated, because their behaviour is undefined. These are left to the
+top-level testbench.
