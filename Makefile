@@ -17,7 +17,7 @@ export BV_TOP ?= bv_top
 LINT := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 ELAB := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test mutants synth synth-commit pnr clean $(LINT) $(ELAB)
+.PHONY: lint elab test mutants power synth synth-commit pnr clean $(LINT) $(ELAB)
 
 lint: $(LINT)
 
@@ -34,6 +34,9 @@ test:
 
 mutants:
 	scripts/mutants.py run --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
+
+power:
+	python3 dv/power/run.py --build default --compare-force
 
 synth:
 	syn/run_synth.sh synth default $(PARAMS_default)

@@ -67,6 +67,22 @@ module bv_pwr (
   output [NUM_STAT-1:0] pwr_stat_acc_en;
   output pwr_stat_bank_en;
 
+  // Every enable is held high through reset. The flops behind the gates clear
+  // asynchronously, but simulation sees no reset edge when rst_n is already low
+  // at time zero, so the clock keeps running to apply the reset.
+  reg  out_of_reset;
+  wire force_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  assign force_on = cfg_cg_force || !out_of_reset;
+
   // commit delay of the batch curve copy
   reg commit_q1;
   reg commit_q2;
@@ -81,8 +97,8 @@ module bv_pwr (
     end
   end
 
-  assign pwr_curve_pend_en  = cfg_cg_force || csr_commit;
-  assign pwr_curve_batch_en = cfg_cg_force || commit_q2;
+  assign pwr_curve_pend_en  = force_on || csr_commit;
+  assign pwr_curve_batch_en = force_on || commit_q2;
 
   // The error code is left out of the compare candidate, because the count
   // check behind it is the latest compare of the commit logic.
@@ -110,11 +126,11 @@ module bv_pwr (
     end
   end
 
-  assign pwr_rel_s4_en   = {NUM_LANES{cfg_cg_force}} | adm_rel_valid_s3 | rel_valid_s4;
-  assign pwr_rel_s5_en   = {NUM_LANES{cfg_cg_force}} | rel_valid_s4 | rel_valid_s5;
-  assign pwr_curve_s4_en = {NUM_LANES{cfg_cg_force}} | rel_compare_s3;
-  assign pwr_curve_s5_en = {NUM_LANES{cfg_cg_force}} | rel_compare_s4;
-  assign pwr_lfsr_en     = {NUM_LANES{cfg_cg_force}} | rel_compare_s5;
+  assign pwr_rel_s4_en   = {NUM_LANES{force_on}} | adm_rel_valid_s3 | rel_valid_s4;
+  assign pwr_rel_s5_en   = {NUM_LANES{force_on}} | rel_valid_s4 | rel_valid_s5;
+  assign pwr_curve_s4_en = {NUM_LANES{force_on}} | rel_compare_s3;
+  assign pwr_curve_s5_en = {NUM_LANES{force_on}} | rel_compare_s4;
+  assign pwr_lfsr_en     = {NUM_LANES{force_on}} | rel_compare_s5;
 
   // apb read of a statistic clears its accumulator
   wire [NUM_STAT-1:0] stat_read_hit;
@@ -154,7 +170,7 @@ module bv_pwr (
       assign mark_lane[0] = rel_compare_s5[0] && (ecn_mark_queue_s5[0+:QIDX_W] == QUEUE_ID);
       assign mark_lane[1] = rel_compare_s5[1] && (ecn_mark_queue_s5[QIDX_W+:QIDX_W] == QUEUE_ID);
 
-      assign pwr_ewma_en[queue] = cfg_cg_force || (ewma_lane != {NUM_LANES{1'b0}});
+      assign pwr_ewma_en[queue] = force_on || (ewma_lane != {NUM_LANES{1'b0}});
       assign drop_hit[queue] = drop_lane != {NUM_LANES{1'b0}};
       assign mark_hit[queue] = mark_lane != {NUM_LANES{1'b0}};
     end
@@ -186,7 +202,7 @@ module bv_pwr (
   assign stat_event[XOFF_BASE+:NUM_GROUPS] = pfc_xoff;
   assign stat_event[HOVF_BASE+:NUM_GROUPS] = hovf_hit;
 
-  assign pwr_stat_acc_en = {NUM_STAT{cfg_cg_force}} | stat_event | stat_read_hit;
-  assign pwr_stat_bank_en = cfg_cg_force || csr_stat_req;
+  assign pwr_stat_acc_en = {NUM_STAT{force_on}} | stat_event | stat_read_hit;
+  assign pwr_stat_bank_en = force_on || csr_stat_req;
 
 endmodule
