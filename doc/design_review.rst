@@ -31,7 +31,7 @@ First review
      - high
      - XOFF clears when headroom use is zero and shared use is zero or below
        the clamped XON level.
-     - ``test_top_pfc`` (``empty_group``), bv_pfc checker, ``make formal``
+     - ``test_top_pfc`` (``empty_group``), bv_pfc checker
    * - DR3
      - Input skid registers regroup operations into other batches under
        backpressure, so the model and the RTL disagree.
@@ -104,7 +104,7 @@ First review
      - medium
      - XOFF is combinational from registered counters and a hysteresis bit.
        No FIFO on the stream.
-     - ``make formal``, ``test_top_pfc`` (``incast`` latency)
+     - ``test_top_pfc`` (``incast`` latency), bv_pfc checker
    * - DR14
      - Optional extra stages add up to 7 to 9 cycles from request to verdict.
      - medium

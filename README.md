@@ -57,7 +57,7 @@ The behaviour at the ports and registers is specified in
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys,
+The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang,
 Python 3.11 with cocotb 2.1.0, pytest and NumPy, and the OpenROAD flow with
 the ASAP7 platform. `.ci/run` installs the Python packages and runs the CI
 targets.
