@@ -44,8 +44,13 @@ synth:
 synth-commit:
 	syn/commit/run.sh
 
-pnr:
-	syn/run_synth.sh pnr min $(PARAMS_min)
+# the all-minimum build is past 40,000 cells, so each unit is laid out alone
+PNR_UNITS := commit csr pfc ecn stat pwr
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	syn/run_synth.sh pnr min $(PARAMS_min) $*
 
 clean:
 	rm -rf build/lint build/elab build/syn build/mutants

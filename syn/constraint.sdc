@@ -1,6 +1,14 @@
 # asap7 times are in ps
 set clk_period 3000
-create_clock -name clk_core -period $clk_period [get_ports clk_core]
+# a unit laid out alone has the ports clk and rst_n of its own
+if {[llength [get_ports -quiet clk_core]]} {
+  set clk_port clk_core
+  set rst_port rst_core_n
+} else {
+  set clk_port clk
+  set rst_port rst_n
+}
+create_clock -name clk_core -period $clk_period [get_ports $clk_port]
 
 # neighbours on clk_core use up to 900 ps of each path and need 50 ps of hold
 set inputs [all_inputs -no_clocks]
@@ -11,6 +19,6 @@ set_output_delay -clock clk_core -min -50 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
-# rst_core_n is asserted asynchronously and released through bv_rst_sync, so
-# the port is not timed against clk_core
-set_false_path -from [get_ports rst_core_n]
+# the reset is asserted asynchronously and released through bv_rst_sync in
+# bv_top, so the port is not timed against clk_core
+set_false_path -from [get_ports $rst_port]

@@ -1,10 +1,15 @@
 #!/usr/bin/env bash
-# usage: syn/run_synth.sh synth|pnr BUILD NUM_PORTS NUM_PRIOS NUM_CELLS
+# usage: syn/run_synth.sh synth|pnr BUILD NUM_PORTS NUM_PRIOS NUM_CELLS [UNIT]
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
 stage=$1
 build=$2
+unit=${6:-top}
+if [ "$unit" != top ]; then
+  export DESIGN_NAME=bv_$unit BV_FLIST=rtl/$unit.f
+  build=$build-$unit
+fi
 work=$PWD/build/syn
 reports=$work/reports/asap7/belvedere/$build
 mkdir -p "$reports"

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/bv_pwr.v
