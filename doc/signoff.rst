@@ -51,8 +51,8 @@ result fails.
      - yes
      - the tests' own build folders
    * - ``make mutants``
-     - pytest on copies of the design
-     - per unit, once its tests pass
+     - pytest and eqy on copies of the design
+     - yes
      - ``build/mutants/``
    * - ``make synth``
      - OpenROAD flow, OpenSTA
@@ -65,7 +65,8 @@ result fails.
 
 ``JOBS`` sets the number of pytest workers and mutant runs (``nproc`` by
 default). ``BV_FLIST`` and ``BV_TOP`` replace the file list and the top module
-for lint, elab and mutants, so that one unit can be checked alone.
+for lint and elab, so that one unit can be checked alone. ``BV_FLIST`` also
+names the files from which a mutant draw takes its lines.
 
 Lint
 ----
@@ -118,78 +119,9 @@ their own Verilator models, so the target needs nothing else built first.
 Mutants
 -------
 
-The mutants are deliberate bugs kept in ``dv/mutants/mutants.tsv``, one per
-row: id, unit, file, line, old text, new text and the test that must catch it.
-The table is committed before it is run. A row leaves it only when its line is
-gone or it does not build, and a later draw only adds rows.
-
-``scripts/mutants.py draw --count 30`` draws the rows. The candidates are the
-lines of the unit files in ``rtl/bv.f`` outside ``rtl/common/`` to which at
-least one operator applies. Declarations, port lists, loop headers and lines
-that name a reset are left out, and so are lines that only load a constant,
-which are reset and default values. A line is control logic when it holds a
-condition (``if``, ``case``, ``?:``) or names a valid, ready, enable, state or
-select signal, and data otherwise. The candidates are put in order once by
-``shuf``, whose random source is ``openssl enc -aes-256-ctr`` keyed by the seed
-(``belvedere-tm``), and half of the rows are taken from each class. The table
-records the seed and the command of every draw.
-
-.. list-table:: Operators, in the order they are tried
-   :header-rows: 1
-
-   * - Operator
-     - Fault
-   * - ``eq_ne``
-     - ``==`` and ``!=`` swapped
-   * - ``lt_le``
-     - ``<`` and ``<=`` swapped, likewise ``>`` and ``>=``
-   * - ``and_or``
-     - ``&`` and ``|`` swapped, likewise ``&&`` and ``||``
-   * - ``add_sub``
-     - ``+`` and ``-`` swapped
-   * - ``invert_cond``
-     - the condition of an ``if`` or ``?:`` inverted
-   * - ``stuck_enable``
-     - an enable, valid, ready, load, push or pop term tied to 0 or 1
-   * - ``off_by_one``
-     - a constant moved by one
-
-Row ``k`` takes the first operator that applies, starting at position
-``k mod 7``, so that faults are spread over the list. Only the expression side
-of a line is touched, and never an index, a part-select or a replication
-count. The suggested test
-is the unit's own test file, or the first top-level one, and is checked by hand
-before the table is committed.
-
-``make mutants`` (``UNITS="bv_pfc bv_ecn"`` to limit it) first runs every named
-test on an unchanged copy of the repository. Each mutant is then applied to its
-own copy in ``build/mutants/<id>/``, built by ``verilator --lint-only`` and run
-against its test with a 900 s limit. A line that has moved is found by its old
-text when that text is unique in the file.
-
-.. list-table:: Outcomes
-   :header-rows: 1
-
-   * - Status
-     - Meaning
-   * - ``killed``
-     - the test failed, the only outcome that passes
-   * - ``survived``
-     - the test passed
-   * - ``nobuild``
-     - the mutated copy does not build, so the row leaves the table
-   * - ``gone``
-     - the old text is neither on its line nor exactly once elsewhere in the
-       file, so the row leaves the table
-   * - ``timeout``
-     - the test ran past the limit
-   * - ``baseline failed``
-     - the test fails or times out on the unchanged design
-   * - ``error``
-     - pytest stopped without a test result
-
-The results are written to ``build/mutants/results.tsv``. ``--prune`` removes
-the ``nobuild`` and ``gone`` rows from the table.
+``make mutants`` runs the mutant table against the tests. The table, its
+draws and the way each row is run are described in Belvedere-TM verification
+(Mutants).
 
 Synthesis
 ---------

@@ -697,6 +697,12 @@ Test plan
      - weights 7, 10, 0, 15 and 2 committed while a queue is held at a
        settled depth leave ``QCNT_EWMA`` unchanged
      - EWMA weight change
+   * - ``test_mark_boundary``
+     - default, min
+     - ``P0`` of a flat curve set to the word the lane compares next, one
+       below it and one above it, three times on each release lane. The
+       release marks exactly when the word is at most ``p``.
+     - marking rule at equality, LFSR lanes
    * - ``test_statistics``
      - default, min
      - 12,000 cycles of every request lane valid and every output ready with
@@ -1005,3 +1011,436 @@ marking, the EWMA and the LFSR lanes (``bv_ecn``), PFC, the statistics bank
 and the clock enables. Configurations that break the configuration rule are
 not generated, because their behaviour is undefined. These are left to the
 top-level testbench.
+
+Mutants
+-------
+
+The mutant table, ``dv/mutants/mutants.tsv``, holds deliberate one-line faults
+in the RTL. They are test bugs kept to measure the tests and none of them is a
+fault of the design. Each row is applied to a copy of the design and run
+against the one test case that must fail on it, and the sources are never
+changed. ``make mutants`` runs every row that stands, and CI runs it after
+``make test``.
+
+.. list-table:: Columns
+   :header-rows: 1
+
+   * - Column
+     - Contents
+   * - ``id``
+     - ``m`` and a three-digit number, which is also the row's selector value
+   * - ``unit``
+     - the unit that owns the file
+   * - ``file``, ``line``
+     - the source file and the line the old text had when the row was drawn
+   * - ``old``, ``new``
+     - the line as drawn, trimmed and without its comment, and the line with
+       the fault
+   * - ``test``
+     - the pytest node that kills the row, or the eqy script of an
+       equivalent row
+   * - ``state``
+     - ``stands``, ``equivalent``, ``waived``, ``gone`` or ``nobuild``
+   * - ``reason``
+     - why a row is equivalent, waived, gone or does not build
+
+.. list-table:: States
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Run as
+   * - ``stands``
+     - the fault must be killed by its test
+     - the test, which must fail
+   * - ``equivalent``
+     - the fault cannot change the design's behaviour, and a proof in
+       ``dv/mutants/`` shows it
+     - the proof, which must pass
+   * - ``waived``
+     - a survivor accepted for the reason given. At most two rows may be
+       waived.
+     - the test, either outcome
+   * - ``gone``
+     - the old text is no longer in the file, and the row has left the table
+     - not run
+   * - ``nobuild``
+     - the mutated design does not build, and the row has left the table
+     - not run
+
+Drawing
+~~~~~~~
+
+``scripts/mutants.py draw`` draws the rows. The candidates are the lines of
+the unit files in ``rtl/bv.f`` outside ``rtl/common/`` to which at least one
+operator applies. Declarations, port lists, loop headers and lines that name a
+reset are left out, and so are lines that only load a constant, which are
+reset and default values. A line is control logic when it holds a condition
+(``if``, ``case``, ``?:``) or names a valid, ready, enable, state or select
+signal, and data otherwise. The candidates are put in order by ``shuf``, whose
+random source is ``openssl enc -aes-256-ctr`` keyed by the seed
+``belvedere-tm``, and rows are taken from the front of that order by class.
+
+.. list-table:: Operators, in the order they are tried
+   :header-rows: 1
+
+   * - Operator
+     - Fault
+   * - ``eq_ne``
+     - ``==`` and ``!=`` swapped
+   * - ``lt_le``
+     - ``<`` and ``<=`` swapped, likewise ``>`` and ``>=``
+   * - ``and_or``
+     - ``&`` and ``|`` swapped, likewise ``&&`` and ``||``
+   * - ``add_sub``
+     - ``+`` and ``-`` swapped
+   * - ``invert_cond``
+     - the condition of an ``if`` or ``?:`` inverted
+   * - ``stuck_enable``
+     - an enable, valid, ready, load, push or pop term tied to 0 or 1
+   * - ``off_by_one``
+     - a constant moved by one
+
+Row ``k`` takes the first operator that applies, starting at position
+``k mod 7``. Only the expression side of a line is touched, and never an
+index, a part-select or a replication count.
+
+The first draw took 30 rows, half of them control logic. A row leaves the
+table only when its old text is gone from its file or the mutated design does
+not build. It keeps its line with the state and the reason, so the table
+records every row ever drawn. A later draw uses the same script and the same
+seed, skips every line whose text is already in the table, and adds just
+enough rows of each class to bring the rows that stand back to 15 control and
+15 data. The header of the table records each draw with its seed and command,
+and the table is committed before its new rows are run.
+
+Finding a row
+~~~~~~~~~~~~~
+
+The RTL keeps changing under the table, so a row is found by its old text and
+not by its line number. The old text must match a whole line of the named
+file exactly, after trimming and without its comment. When it matches more
+than one line, the one nearest to the recorded line is taken. When it matches
+none, the row is reported ``gone``, which fails the run until the row is
+marked and replaced by a new draw. After a change to the RTL the table is run
+again as it is, and ``--prune`` marks the rows that are gone or no longer
+build with a plain reason, which can be edited before the commit.
+
+Running
+~~~~~~~
+
+``make mutants`` runs ``scripts/mutants.py run`` with ``JOBS`` parallel jobs
+(``UNITS`` limits it to some units, ``--ids`` to some rows). A top-level
+Verilator build of the all-minimum configuration takes about 500 CPU-seconds,
+so one build per row is out of reach and the rows share one build per
+testbench. A run has these steps.
+
+#. Every row that stands is applied to its own copy in
+   ``build/mutants/<id>/`` and linted by Verilator with the sources,
+   parameters and arguments of its test's own build, which the script reads
+   from the testbench's runner. A warning or error makes the row ``nobuild``.
+   A test whose build does not hold the mutated file is an error.
+#. In the guarded copy ``build/mutants/schema/`` every row that builds is
+   written in place as ``((bv_mutant_sel == 16'd<n>) ? (<new>) : (<old>))``
+   around the smallest whole operand that holds the change, and every module
+   with a row gets a ``bv_mutant_sel`` register loaded from the plusarg
+   ``+bv_mutant=<n>``. Without the plusarg the copy computes what the design
+   does. A row whose operand is signed, overlaps another row or spans more
+   than one expression, or at whose line the guarded copy fails lint, is built
+   alone in its own copy instead.
+#. Each test case named by a row runs once on the guarded copy with no row
+   selected and must pass. The first such run of each build compiles it,
+   through the test's own build function.
+#. Each row runs its test case on the guarded copy with
+   ``SIM_CMD_SUFFIX=+bv_mutant=<n>``. Runs of one test case wait for each
+   other, because they share a run folder.
+#. An equivalent row runs its eqy script in its copy, with gold the design and
+   gate the mutated file under ``mutant/``.
+
+A row is killed when pytest reports its test case as failed and the test's
+executable exists after the run. A build error is therefore never a kill, and
+neither is the wall-clock limit of 600 s per row, after which the run is
+stopped and reported ``timeout``. The testbench's own cycle limits and the
+bound checkers fail the test case and do count as kills.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - Outcome
+     - Meaning
+     - Fails ``make mutants``
+   * - ``killed``
+     - the test case failed
+     - no
+   * - ``survived``
+     - the test case passed
+     - unless the row is waived
+   * - ``proved``
+     - the eqy script of an equivalent row passed
+     - no
+   * - ``not proved``
+     - the eqy script failed or could not decide
+     - yes
+   * - ``nobuild``
+     - the mutated copy does not pass lint, or its executable is missing
+       after the run
+     - yes
+   * - ``gone``
+     - the old text is not in the file
+     - yes
+   * - ``timeout``
+     - the run passed the wall-clock limit
+     - yes
+   * - ``baseline failed``
+     - the test case fails on the guarded copy with no row selected
+     - yes
+   * - ``not in the test's build``
+     - the build of the named test case does not hold the mutated file
+     - yes
+   * - ``error``
+     - pytest, the lint probe or eqy stopped without a result
+     - yes
+
+The run also fails when more than two rows are waived or, on a run of the
+whole table, when other than 30 rows stand. The results are written to
+``build/mutants/results.tsv``.
+
+Results
+~~~~~~~
+
+Draw 1 took 30 rows from an earlier state of the RTL. On the RTL of this
+run, six of them were gone (the address decode had moved to
+``bv_csr_decode.v``, the headroom return to ``bv_adm_operands.v``, and two
+lines had been rewritten), and six tied a multi-bit port or signal to a one-bit
+constant or an output port to a constant, which Verilator rejects
+(``WIDTHEXPAND``, ``PORTSHORT``). Draw 2 added 12 rows, of which two did not
+build for the same reasons, and draw 3 added the last two. Of the 30 rows that
+stand, 15 are control logic and 15 data.
+
+The test case of each row is the one that killed it fastest in a run of every
+row against every test case of the all-minimum build and of the unit
+testbench's ``min`` build. Kill times within about two seconds of each other
+are within the noise of a shared machine, and among those the test case that
+other rows already use was taken, to save a baseline run. Rows of ``bv_adm``
+and ``bv_acct`` use the unit testbench.
+
+Three rows survived every test case of that search.
+
+* ``m006`` clamps the EWMA weight at ``>= WEIGHT_MAX`` instead of
+  ``> WEIGHT_MAX``, which gives ``WEIGHT_MAX`` either way. It is proved
+  equivalent by ``dv/mutants/m006.eqy`` on ``bv_csr_cfg`` at the default
+  build.
+* ``m037`` marks a release when the lane's word is below ``p`` instead of at
+  most ``p``, which differs only when the two are equal. No test set ``p`` to
+  the word itself, so ``test_mark_boundary`` was added, written from the
+  marking rule of the interface specification with its expected marks from
+  the model.
+* ``m040`` drops the write qualifier of the PFC registers of one port, so the
+  register addressed by the last access reloads its own value merged with the
+  access's strobed bytes in every cycle. Only a read with ``pstrb`` set, which
+  APB4 forbids, or the load of a write before its access completes could show
+  this, and the second is not visible to software. The row is waived. It
+  cannot be proved equivalent either, because the registers do change a
+  cycle earlier.
+
+For ``m037`` and ``m040`` the guarded build was checked against builds of each
+mutated design alone (``--alone``), which gave the same results (killed
+after 484 s and survived after 472 s, both including the build).
+
+.. list-table:: Results of ``taskset -c 0,1 make mutants JOBS=2``
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Test case
+     - Result
+     - Seconds
+   * - ``m003``
+     - bv_csr
+     - control
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
+     - 5
+   * - ``m006``
+     - bv_csr
+     - control
+     - ``m006.eqy``
+     - proved
+     - 161
+   * - ``m007``
+     - bv_csr
+     - control
+     - ``test_top_apb.py::test_apb_map[min-602]``
+     - killed
+     - 7
+   * - ``m008``
+     - bv_adm
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m010``
+     - bv_adm
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m011``
+     - bv_pfc
+     - control
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m013``
+     - bv_csr
+     - control
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m015``
+     - bv_acct
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 5
+   * - ``m016``
+     - bv_top
+     - data
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m018``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 3
+   * - ``m019``
+     - bv_ecn
+     - data
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 4
+   * - ``m020``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 3
+   * - ``m021``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 3
+   * - ``m022``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m023``
+     - bv_csr
+     - data
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
+     - 6
+   * - ``m024``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 3
+   * - ``m026``
+     - bv_csr
+     - data
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m027``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m031``
+     - bv_stat
+     - data
+     - ``test_top_apb.py::test_apb_map[min-602]``
+     - killed
+     - 5
+   * - ``m032``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 3
+   * - ``m033``
+     - bv_pfc
+     - data
+     - ``test_top_stat.py::test_statistics[min-802]``
+     - killed
+     - 5
+   * - ``m034``
+     - bv_csr
+     - control
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 6
+   * - ``m035``
+     - bv_top
+     - control
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
+     - 5
+   * - ``m036``
+     - bv_csr
+     - data
+     - ``test_top_apb.py::test_apb_map[min-602]``
+     - killed
+     - 6
+   * - ``m037``
+     - bv_ecn
+     - data
+     - ``test_top_mark_boundary.py::test_mark_boundary[min-902]``
+     - killed
+     - 6
+   * - ``m038``
+     - bv_csr
+     - control
+     - ``test_top_random.py::test_random_lossy[min-102]``
+     - killed
+     - 6
+   * - ``m039``
+     - bv_pfc
+     - control
+     - ``test_top_stat.py::test_statistics[min-802]``
+     - killed
+     - 6
+   * - ``m040``
+     - bv_csr
+     - control
+     - ``test_top_apb.py::test_apb_map[min-602]``
+     - survived
+     - 7
+   * - ``m043``
+     - bv_pwr
+     - control
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m044``
+     - bv_acct
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+
+The run took 11 minutes 12 seconds of wall-clock time with
+``taskset -c 0,1 make mutants JOBS=2``, while the rest of the machine carried
+other jobs (load average about 24 on 8 cores). The two Verilator builds took
+most of it: the top level 426 s and the unit testbench 117 s, each measured as
+its first baseline run. The eqy proof of ``m006`` took 161 s beside them, and
+the 30 lint runs about 3 minutes before them. Each kill time includes about
+3 s of pytest and cocotb start-up.

@@ -650,6 +650,7 @@ def run(args):
             first.add((row["id"],) + key, lint_task(copy, key, row["file"]))
     for (row_id, *key), result in first.run().items():
         builds_ok.setdefault(row_id, {})[tuple(key)] = result
+    print(f"mutants: {len(first.done)} lint runs took {time.monotonic() - started:.0f} s")
 
     def runnable(row, test):
         return (placed[row["id"]] is not None and row["state"] != "equivalent"
