@@ -1123,8 +1123,18 @@ file exactly, after trimming and without its comment. When it matches more
 than one line, the one nearest to the recorded line is taken. When it matches
 none, the row is reported ``gone``, which fails the run until the row is
 marked and replaced by a new draw. After a change to the RTL the table is run
-again as it is, and ``--prune`` marks the rows that are gone or no longer
-build with a plain reason, which can be edited before the commit.
+again as it is, and rows that left are replaced in four steps, each committed
+before the next.
+
+#. ``scripts/mutants.py run --prune`` marks the rows that are gone or no
+   longer build, with a plain reason that can be edited.
+#. ``scripts/mutants.py draw`` adds the rows that bring the table back to 30.
+   Each new row names a suggested test case.
+#. ``scripts/mutants.py run --ids <new rows> --tests <test cases>`` runs the
+   new rows against every candidate test case, and the fastest that kills each
+   row goes into its ``test`` column.
+#. A row that no candidate kills gets a new test case, an eqy proof or, within
+   the limit of two, a waiver.
 
 Running
 ~~~~~~~
@@ -1154,8 +1164,9 @@ testbench. A run has these steps.
 #. Each row runs its test case on the guarded copy with
    ``SIM_CMD_SUFFIX=+bv_mutant=<n>``. Runs of one test case wait for each
    other, because they share a run folder.
-#. An equivalent row runs its eqy script in its copy, with gold the design and
-   gate the mutated file under ``mutant/``.
+#. An equivalent row runs its eqy script in its copy. Gold is read through
+   ``rtl/bv.f`` and gate through ``mutant/bv.f``, the same list with the
+   mutated copy of the row's file in its place.
 
 A row is killed when pytest reports its test case as failed and the test's
 executable exists after the run. A build error is therefore never a kill, and
@@ -1211,8 +1222,8 @@ Results
 Draw 1 took 30 rows from an earlier state of the RTL. On the RTL of this
 run, six of them were gone (the address decode had moved to
 ``bv_csr_decode.v``, the headroom return to ``bv_adm_operands.v``, and two
-lines had been rewritten), and six tied a multi-bit port or signal to a one-bit
-constant or an output port to a constant, which Verilator rejects
+lines had been rewritten). Six more tied a multi-bit port or signal to a
+one-bit constant, or an output port to a constant, which Verilator rejects
 (``WIDTHEXPAND``, ``PORTSHORT``). Draw 2 added 12 rows, of which two did not
 build for the same reasons, and draw 3 added the last two. Of the 30 rows that
 stand, 15 are control logic and 15 data.

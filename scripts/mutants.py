@@ -36,9 +36,9 @@ LITERAL = re.compile(r"(?<![\w'])(\d+)?'([sS]?)([bdhoBDHO])([0-9a-fA-F_]+)\b|(?<
 
 # suggested tests of a new row, replaced by the killing test once it is known
 SUGGESTED = {
-    "bv_adm": "dv/unit/commit/test_commit.py::test_commit[min-mixed_lanes]",
-    "bv_acct": "dv/unit/commit/test_commit.py::test_commit[min-mixed_lanes]",
-    "bv_commit": "dv/unit/commit/test_commit.py::test_commit[min-mixed_lanes]",
+    "bv_adm": "dv/unit/commit/test_commit.py::test_commit[min-reset_under_traffic]",
+    "bv_acct": "dv/unit/commit/test_commit.py::test_commit[min-reset_under_traffic]",
+    "bv_commit": "dv/unit/commit/test_commit.py::test_commit[min-reset_under_traffic]",
     "bv_csr": "dv/tests/test_top_apb.py::test_apb_map[min-602]",
 }
 SUGGESTED_OTHER = "dv/tests/test_top_random.py::test_random_lossy[min-102]"
@@ -642,6 +642,10 @@ def run(args):
             if (copy / row["file"]).exists():
                 shutil.copy(copy / row["file"], mutant)
             placed[row["id"]] = apply_plain(copy / "mutant", row)
+            # the proof reads the gate through this file list, which names the mutated copy
+            flist = (copy / "rtl/bv.f").read_text().split("\n")
+            flist = [f"mutant/{line}" if line.strip() == row["file"] else line for line in flist]
+            (copy / "mutant/bv.f").write_text("\n".join(flist))
             continue
         placed[row["id"]] = apply_plain(copy, row)
         if placed[row["id"]] is None:
@@ -751,8 +755,8 @@ def run(args):
             failed.append(f"{row['id']} (equivalent): {', '.join(statuses)}")
     (WORK / "results.tsv").write_text("\n".join(report) + "\n")
     print("\n".join(report))
-    killed = sum(any(result[0] == "killed" for result in outcome[row["id"]]) for row in selected)
-    print(f"mutants: {killed} of {len(selected)} rows killed, {len(standing)} rows stand, "
+    killed = sum(any(result[0] in ("killed", "proved") for result in outcome[row["id"]]) for row in selected)
+    print(f"mutants: {killed} of {len(selected)} rows killed or proved, {len(standing)} rows stand, "
           f"{elapsed:.0f} s with {args.jobs} jobs")
     if not (args.units or args.ids or args.tests) and len(standing) != TARGET:
         failed.append(f"{len(standing)} rows stand instead of {TARGET}")
