@@ -1272,13 +1272,13 @@ after 484 s and survived after 472 s, both including the build).
      - control
      - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
      - killed
-     - 5
+     - 4
    * - ``m006``
      - bv_csr
      - control
      - ``m006.eqy``
      - proved
-     - 161
+     - 230
    * - ``m007``
      - bv_csr
      - control
@@ -1290,7 +1290,7 @@ after 484 s and survived after 472 s, both including the build).
      - control
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 4
+     - 5
    * - ``m010``
      - bv_adm
      - control
@@ -1308,7 +1308,7 @@ after 484 s and survived after 472 s, both including the build).
      - control
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 5
+     - 4
    * - ``m015``
      - bv_acct
      - control
@@ -1326,25 +1326,25 @@ after 484 s and survived after 472 s, both including the build).
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 3
+     - 4
    * - ``m019``
      - bv_ecn
      - data
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 4
+     - 5
    * - ``m020``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 3
+     - 6
    * - ``m021``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 3
+     - 4
    * - ``m022``
      - bv_adm
      - data
@@ -1356,13 +1356,13 @@ after 484 s and survived after 472 s, both including the build).
      - data
      - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
      - killed
-     - 6
+     - 4
    * - ``m024``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 3
+     - 4
    * - ``m026``
      - bv_csr
      - data
@@ -1380,25 +1380,25 @@ after 484 s and survived after 472 s, both including the build).
      - data
      - ``test_top_apb.py::test_apb_map[min-602]``
      - killed
-     - 5
+     - 4
    * - ``m032``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 3
+     - 4
    * - ``m033``
      - bv_pfc
      - data
      - ``test_top_stat.py::test_statistics[min-802]``
      - killed
-     - 5
+     - 4
    * - ``m034``
      - bv_csr
      - control
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 6
+     - 5
    * - ``m035``
      - bv_top
      - control
@@ -1416,31 +1416,31 @@ after 484 s and survived after 472 s, both including the build).
      - data
      - ``test_top_mark_boundary.py::test_mark_boundary[min-902]``
      - killed
-     - 6
+     - 4
    * - ``m038``
      - bv_csr
      - control
      - ``test_top_random.py::test_random_lossy[min-102]``
      - killed
-     - 6
+     - 4
    * - ``m039``
      - bv_pfc
      - control
      - ``test_top_stat.py::test_statistics[min-802]``
      - killed
-     - 6
+     - 4
    * - ``m040``
      - bv_csr
      - control
      - ``test_top_apb.py::test_apb_map[min-602]``
      - survived
-     - 7
+     - 5
    * - ``m043``
      - bv_pwr
      - control
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 5
+     - 3
    * - ``m044``
      - bv_acct
      - control
@@ -1448,10 +1448,11 @@ after 484 s and survived after 472 s, both including the build).
      - killed
      - 4
 
-The run took 11 minutes 12 seconds of wall-clock time with
-``taskset -c 0,1 make mutants JOBS=2``, while the rest of the machine carried
-other jobs (load average about 24 on 8 cores). The two Verilator builds took
-most of it: the top level 426 s and the unit testbench 117 s, each measured as
-its first baseline run. The eqy proof of ``m006`` took 161 s beside them, and
-the 30 lint runs about 3 minutes before them. Each kill time includes about
-3 s of pytest and cocotb start-up.
+The run took 14 minutes 26 seconds of wall-clock time with
+``taskset -c 0,1 make mutants JOBS=2`` and exited 0. The rest of the machine
+carried other jobs at the same time (load average about 33 on 8 cores), and
+the run itself used 16 minutes of CPU time, so the two cores were shared. The
+29 lint runs took 193 s. The two Verilator builds then took most of the time,
+the top level 575 s and the unit testbench 195 s, each measured as its first
+baseline run, with the eqy proof of ``m006`` (230 s) beside them. Each kill
+time is the wall-clock time of the whole pytest run, start-up included.
