@@ -17,7 +17,7 @@ export BV_TOP ?= bv_top
 LINT := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 ELAB := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test mutants power synth synth-commit pnr clean $(LINT) $(ELAB)
+.PHONY: lint elab test mutants power synth synth-commit gls pnr clean $(LINT) $(ELAB)
 
 lint: $(LINT)
 
@@ -43,6 +43,10 @@ synth:
 
 synth-commit:
 	syn/commit/run.sh
+
+# netlist of the all-minimum build from the flow, then Icarus from X and with traffic
+gls:
+	dv/gls/run.py
 
 # the all-minimum build is past 40,000 cells, so each unit is laid out alone
 PNR_UNITS := commit csr pfc ecn stat pwr
