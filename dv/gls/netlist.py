@@ -55,7 +55,7 @@ def state_bits():
     """Values of every flop and latch state net of the netlist, as the probe module gathers them."""
     probe = cocotb.tops["bv_gls_probe"]
     text = str(probe.state.value)
-    names = json.loads(Path(os.environ["BV_GLS_STATE"]).read_text())
+    names = [tuple(entry) for entry in json.loads(Path(os.environ["BV_GLS_STATE"]).read_text())]
     if len(text) != len(names):
         raise AssertionError("probe has %d state bits, the netlist %d" % (len(text), len(names)))
     # the probe vector is declared [N-1:0], so its string starts with the last bit
@@ -70,7 +70,7 @@ async def from_x(dut):
 
     # nothing driven and no clock edge yet, so every flop and latch must still be X
     start = state_bits()
-    defined = sorted(name for name, bit in start.items() if bit not in "xX")
+    defined = sorted(name for (name, _), bit in start.items() if bit not in "xX")
     if defined:
         errors.append("%d of %d state bits not X at time 0, first %s" % (len(defined), len(start), defined[:5]))
 
@@ -130,7 +130,13 @@ async def from_x(dut):
             errors.append("%s rose %d cycles after the release, the specification's limit is %d"
                           % (name, ready_cycle[name], ready_limit))
     end = state_bits()
-    still_x = sum(1 for bit in end.values() if bit in "xXzZ")
+    still_x = {}
+    still_x_kinds = {}
+    for (name, kind), bit in end.items():
+        if bit in "xXzZ":
+            scope = name.split(".", 1)[0] if "." in name.split("/", 1)[0] else "(top)"
+            still_x[scope] = still_x.get(scope, 0) + 1
+            still_x_kinds[kind] = still_x_kinds.get(kind, 0) + 1
     result = {
         "state_bits": len(start),
         "state_bits_x_at_start": len(start) - len(defined),
@@ -140,7 +146,9 @@ async def from_x(dut):
         "ready_cycle": ready_cycle,
         "ready_limit": ready_limit,
         "first_unknown": first_unknown,
-        "state_bits_x_at_end": still_x,
+        "state_bits_x_at_end": sum(still_x.values()),
+        "state_bits_x_at_end_by_scope": still_x,
+        "state_bits_x_at_end_by_cell": still_x_kinds,
         "errors": errors,
     }
     write_result("from_x", result)

@@ -150,7 +150,7 @@ def write_probe(cells, nets, modules, folder):
     probe = folder / (PROBE + ".v")
     probe.write_text("\n".join(lines))
     names = folder / "state.json"
-    names.write_text(json.dumps(["%s/%s" % (name.lstrip("\\"), net) for _, name, net in bits]))
+    names.write_text(json.dumps([["%s/%s" % (name.lstrip("\\"), net), kind] for kind, name, net in bits]))
     kinds = {}
     for kind, _ in cells:
         kinds[kind] = kinds.get(kind, 0) + 1
