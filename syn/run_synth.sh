@@ -22,6 +22,108 @@ flow=(make -f "${FLOW_HOME:?}/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
   WORK_HOME="$work" FLOW_VARIANT="$build"
   "VERILOG_TOP_PARAMS=NUM_PORTS $3 NUM_PRIOS $4 NUM_CELLS $5")
 
+# unit cell counts: the flow's synthesis script again, with SYNTH_KEEP_MODULES on the units and
+# its own folders, so the timed flat netlist is left alone. module names carry a $, which make
+# would expand, so they are looked up and set inside yosys.
+units=(u_commit u_csr u_pfc u_ecn u_stat u_pwr)
+
+unit_report() {
+  local out=$work/units/$build
+  rm -rf "$out"
+  mkdir -p "$out/results" "$out/reports" "$out/objects"
+  cat > "$work/unit_cells.tcl" << 'EOF'
+yosys -import
+set out $::env(BV_UNIT_DIR)
+set top $::env(DESIGN_NAME)
+read_rtlil $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil
+hierarchy -check -top $top
+
+# unit modules by instance name
+set keep {}
+set map [open $out/units.txt w]
+foreach unit $::env(BV_UNITS) {
+  set module [string trim [tee -q -s result.string select -list-mod $top/$unit %M]]
+  if { $module eq "" || [llength [split $module "\n"]] != 1 } {
+    error "no single module for instance $unit of $top"
+  }
+  lappend keep $module
+  puts $map "$unit $module"
+}
+puts $map "$top $top"
+close $map
+design -reset
+
+# flow synthesis with the units kept
+file copy -force $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil $out/results/
+set ::env(RESULTS_DIR) $out/results
+set ::env(REPORTS_DIR) $out/reports
+set ::env(OBJECTS_DIR) $out/objects
+set ::env(SYNTH_KEEP_MODULES) $keep
+source $::env(SCRIPTS_DIR)/synth.tcl
+tee -q -o $out/unit_stat.json stat -json {*}$lib_args
+EOF
+  cat > "$work/unit_cells.py" << 'EOF'
+import json
+import re
+import sys
+
+out, flat_report = sys.argv[1:]
+names = [line.split() for line in open(out + "/units.txt").read().splitlines() if line.strip()]
+units, top = names[:-1], names[-1][0]
+
+# the liberty reader logs ahead of the json
+text = open(out + "/unit_stat.json").read()
+start = text.find("\n{")
+if start < 0:
+    sys.exit("no json in %s/unit_stat.json" % out)
+modules = json.loads(text[start:])["modules"]
+
+# stat's text report gives the area of each module without its submodules
+AREA = re.compile(r"Chip area for module '\\(.+)': ([\d.]+)")
+
+
+def areas(path):
+    return {name: float(value) for name, value in AREA.findall(open(path).read())}
+
+
+local = areas(out + "/reports/synth_stat.txt")
+rows = []
+for unit, module in units + [[top + " own logic", top]]:
+    stat = modules["\\" + module]
+    submodules = len(units) if module == top else 0
+    if stat["num_submodules"] != submodules:
+        sys.exit("%s holds %d submodules, expected %d" % (module, stat["num_submodules"], submodules))
+    if module not in local:
+        sys.exit("no area of %s in %s/reports/synth_stat.txt" % (module, out))
+    rows.append((unit, stat["num_cells"], local[module]))
+
+# the whole is read from the flow's report of the flat netlist that is timed
+match = re.search(r"^\s*(\d+)\s+[-+.\dEe]+\s+cells\s*$", open(flat_report).read(), re.M)
+flat_area = areas(flat_report).get(top)
+if not match or flat_area is None:
+    sys.exit("no cell count or area of %s in %s" % (top, flat_report))
+
+print("%-20s %9s %12s" % ("unit", "cells", "area um^2"))
+for unit, cells, area in rows:
+    print("%-20s %9d %12.1f" % (unit, cells, area))
+print("%-20s %9d %12.1f" % ("sum with units kept", sum(row[1] for row in rows), sum(row[2] for row in rows)))
+print("%-20s %9d %12.1f" % ("flat netlist", int(match.group(1)), flat_area))
+EOF
+  echo "synth $build: unit cell counts, log $out/yosys.log"
+  if ! BV_UNIT_DIR=$out BV_UNITS="${units[*]}" "${flow[@]}" run-yosys \
+    RUN_YOSYS_ARGS="-c $work/unit_cells.tcl" > "$out/yosys.log" 2>&1; then
+    tail -20 "$out/yosys.log" >&2
+    echo "synth $build: the unit synthesis failed" >&2
+    return 1
+  fi
+  if ! python3 "$work/unit_cells.py" "$out" "$reports/synth_stat.txt" > "$reports/synth_units.rpt"; then
+    echo "synth $build: no unit report" >&2
+    return 1
+  fi
+  cat "$reports/synth_units.rpt"
+  grep -q '^flat netlist' "$reports/synth_units.rpt"
+}
+
 case $stage in
   synth)
     "${flow[@]}" synth
@@ -40,6 +142,9 @@ puts "synth $build: worst setup slack [format %.1f \$setup] ps at WC, [llength [
 if {\$setup >= 0 && \$flops > 0} { close [open $reports/synth.pass w] }
 EOF
     "${flow[@]}" run RUN_SCRIPT="$work/synth_report.tcl" RUN_LOG_NAME_STEM=synth_report
+    if [ "$unit" = top ]; then
+      unit_report || rm -f "$reports/synth.pass"
+    fi
     ;;
   pnr)
     "${flow[@]}" finish
