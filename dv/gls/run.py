@@ -130,6 +130,18 @@ def netlist_cells(netlist):
     return cells
 
 
+def check_count(cells, work):
+    """The parsed instances must match the cell count of the flow's own report."""
+    report = work / "reports" / "asap7" / "belvedere" / BUILD / "synth_stat.txt"
+    if not report.is_file():
+        fail("no synthesis report at %s" % report)
+    match = re.search(r"^\s*(\d+)\s+[-+.\dEe]+\s+cells\s*$", report.read_text(), re.M)
+    if not match:
+        fail("no cell count in %s" % report)
+    if int(match.group(1)) != len(cells):
+        fail("%d cell instances parsed from the netlist, the synthesis report counts %s" % (len(cells), match.group(1)))
+
+
 def write_probe(cells, nets, modules, folder):
     """A second root that gathers the state net of every flop and latch into one vector."""
     unknown = sorted({kind for kind, _ in cells if kind not in modules})
@@ -200,7 +212,9 @@ def main(argv=None):
     no_initializers(models + [netlist])
     nets, modules = state_nets(models)
     sim = work / "sim"
-    probe, names = write_probe(netlist_cells(netlist), nets, modules, sim)
+    cells = netlist_cells(netlist)
+    check_count(cells, work)
+    probe, names = write_probe(cells, nets, modules, sim)
 
     simulator = cocotb_runner.get_runner("icarus")
     try:
