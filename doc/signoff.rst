@@ -24,7 +24,7 @@ result fails.
      - 1
      - 4
      - 4096
-     - lint, elab, pnr
+     - lint, elab, pnr, gls
    * - ``max``
      - 8
      - 8
@@ -62,6 +62,10 @@ result fails.
      - OpenROAD flow
      - no
      - ``build/syn/*/asap7/belvedere/min/``
+   * - ``make gls``
+     - OpenROAD flow, Icarus, cocotb
+     - no
+     - ``build/gls/``
 
 ``JOBS`` sets the number of pytest workers and mutant runs (``nproc`` by
 default). ``BV_FLIST`` and ``BV_TOP`` replace the file list and the top module
@@ -202,6 +206,65 @@ target prints the worst setup slack and the cell count, writes the ten worst
 paths to ``synth_setup_wc.rpt``, and fails on negative slack or when no
 register is clocked by ``clk_core``.
 
+The flow flattens the design at the start of synthesis (``synth -flatten``),
+so the timed netlist has no unit boundaries left. ``SYNTH_HIERARCHICAL=1``
+would keep every module, or every module above ``SYNTH_MINIMUM_KEEP_SIZE`` gate
+equivalents, and hand a hierarchical netlist to the later steps, which changes
+the netlist that is timed. ``SYNTH_KEEP_MODULES`` instead sets
+``keep_hierarchy`` on named modules within the flat script. After the flat run
+``make synth`` therefore runs the flow's synthesis script a second time on the
+same canonical design, into ``build/syn/units/default/``, with
+``SYNTH_KEEP_MODULES`` set to the modules of ``u_commit``, ``u_csr``, ``u_pfc``,
+``u_ecn``, ``u_stat`` and ``u_pwr``. The modules are found by instance name
+inside yosys, because their names carry the build suffix of slang. Everything
+below a unit is flattened into it, and the logic left in ``bv_top`` (reset
+synchronizer, request lanes and their credits, verdict and response FIFOs) is
+counted as its own.
+The counts come from ``stat`` with the WC libraries and are written to
+``synth_units.rpt`` beside the cell count of the flat netlist. The target fails
+if that report is missing, if a unit is not found, or if a unit still holds a
+submodule. No logic is optimized across a kept boundary, so the sum of the
+units can differ from the flat count.
+
+One run of ``make synth`` on the default build gave the figures below. The
+flat netlist had a worst setup slack of +910.6 ps at WC and 16,988 registers on
+``clk_core``. The second synthesis run took about 25 minutes on 8 shared cores,
+most of it in abc.
+
+.. list-table:: Cells by unit, default build (areas in square micrometres)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+   * - ``u_commit``
+     - 74,527
+     - 8,826.3
+   * - ``u_csr``
+     - 24,872
+     - 3,184.5
+   * - ``u_pfc``
+     - 23,777
+     - 2,473.1
+   * - ``u_ecn``
+     - 20,732
+     - 2,649.4
+   * - ``u_stat``
+     - 28,793
+     - 4,387.3
+   * - ``u_pwr``
+     - 572
+     - 60.0
+   * - ``bv_top`` own logic
+     - 3,681
+     - 537.2
+   * - sum with the units kept
+     - 176,954
+     - 22,117.7
+   * - flat netlist, as timed
+     - 173,746
+     - 21,719.9
+
 Place and route
 ---------------
 
@@ -263,6 +326,83 @@ corners. It runs outside CI.
    * - false path
      - from ``rst_core_n``, which is asserted asynchronously and released
        through ``bv_rst_sync``
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs ``dv/gls/run.py``. It takes the ``min`` build through the
+synthesis step of the flow with ``syn/config.mk`` into ``build/gls/`` and
+simulates the netlist in Icarus under cocotb, with the platform's cell models
+(the ``*RVT*.v`` files and ``empty.v``). The target is not run in CI, because
+the synthesis takes several minutes and the traffic test about as long again.
+
+The flops and the clock-gate latches of the cell models keep their state in
+user-defined primitives that have no initial value, so every one of them starts
+at X. The target fails if the cell models or the netlist hold an ``initial``
+statement or a ``$deposit``. A second root module, ``bv_gls_probe``, is
+generated from the netlist into ``build/gls/sim/`` and gathers the state net of
+every flop and latch into one vector that the tests read.
+
+.. list-table:: Gate-level tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``from_x``
+     - every input driven known, ``rst_core_n`` low for 8 cycles with the clock
+       running, then released for ``NUM_STAT + 8 + 200`` cycles with every
+       output ready
+     - every state bit at X before any input is driven, every request ready,
+       output valid and ``pready`` low through reset, every control output 0 or
+       1 in every cycle from the release on, no output valid raised, and every
+       request ready high within ``NUM_STAT + 8`` cycles
+   * - ``traffic``
+     - the top-level testbench with the MAC model: a configuration commit of a
+       lossless group with PFC on port 0 and a read-back of seven registers, one
+       enqueue on each lane that takes the group past its threshold, the XOFF
+       taken by the MAC, both releases at one edge and the XON, then 1,500
+       cycles of random traffic on a random lossless configuration, drained and
+       followed by a read of every statistic
+     - every verdict, response, PFC request and APB answer against the Python
+       model, one XOFF then one XON taken, transfers on every request and
+       output lane, and every control output known in every cycle, with each
+       payload known while its valid is high
+
+The control outputs are ``enq0_ready``, ``enq1_ready``, ``rel0_ready``,
+``rel1_ready``, ``vrd0_valid``, ``vrd1_valid``, ``rsp0_valid``, ``rsp1_valid``,
+``pfc_valid``, ``pready``, ``pslverr`` and ``irq``. The valid of each request
+lane and the ready of each output lane are inputs and are driven known by the
+testbench. The script fails when the synthesis, the Icarus build or a test fails,
+when a test writes no result, when a cell of the netlist has no model, and when
+the cells it parses from the netlist differ in number from the synthesis report.
+``--no-synth`` reuses the netlist already in ``build/gls/``, and ``--test``
+runs one test.
+
+.. list-table:: Gate-level results, ``min`` build
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - netlist
+     - 75,930 cells, 7,779 flops and latches, 33 of them clock-gate latches
+   * - ``from_x``, state at time 0
+     - all 7,779 state bits X
+   * - ``from_x``, control outputs
+     - known in every one of the 224 cycles checked after the release
+   * - ``from_x``, first ready
+     - all four request readies first high 19 cycles after the release (limit
+       24)
+   * - ``from_x``, state still X at the end
+     - 2,079 bits, all in flops without reset (``DFFHQx4``): 1,312 in
+       ``u_commit``, 194 in ``u_ecn``, 107 in ``u_stat`` and 466 in the verdict
+       and response FIFOs
+   * - ``traffic``
+     - passed over 2,087 cycles: 903 and 916 enqueues, 778 and 698 releases on
+       lanes 0 and 1, 1,819 verdicts, 1,476 responses, 270 APB accesses and the
+       PFC outputs of 2,082 cycles checked, no error
+   * - run time, 8 shared cores
+     - synthesis 9 min, ``from_x`` under 1 min, ``traffic`` 8 min
 
 Continuous integration
 ----------------------
