@@ -1,6 +1,7 @@
 module bv_stat (
     clk,
     rst_n,
+    cfg_cg_force,
     adm_drop_valid_s3,
     adm_drop_queue_s3,
     adm_hovf_valid_s3,
@@ -39,6 +40,7 @@ module bv_stat (
 
   input clk;
   input rst_n;
+  input cfg_cg_force;
   input [NUM_LANES-1:0] adm_drop_valid_s3;
   input [NUM_LANES*QIDX_W-1:0] adm_drop_queue_s3;
   input [NUM_LANES-1:0] adm_hovf_valid_s3;
@@ -54,19 +56,17 @@ module bv_stat (
   input [NUM_STAT-1:0] pwr_stat_acc_en;
   input pwr_stat_bank_en;
 
-  // bank sweep after reset
+  // bank sweep after reset, written through the write-back stage so that the
+  // bank sees its write address and enable straight from registers
   reg sweep_active;
-  reg [STAT_IDX_W-1:0] sweep_index;
+  reg wb_valid;
+  reg [STAT_IDX_W-1:0] wb_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_active <= 1'b1;
-      sweep_index  <= {STAT_IDX_W{1'b0}};
-    end else if (sweep_active) begin
-      sweep_index <= sweep_index + 1'b1;
-      if (sweep_index == LAST_ENTRY) begin
-        sweep_active <= 1'b0;
-      end
+    end else if (sweep_active && (wb_index == LAST_ENTRY)) begin
+      sweep_active <= 1'b0;
     end
   end
 
@@ -92,10 +92,9 @@ module bv_stat (
     end
   end
 
-  // bank and its control, clocked from an issue to the acknowledge
+  // bank control, clocked from an issue to the acknowledge
   wire [NUM_STAT-1:0] acc_request;
   wire flush_pending;
-  reg wb_valid;
   reg fwd_hit;
   reg ack_q;
   wire bank_gate_en;
@@ -217,25 +216,31 @@ module bv_stat (
   assign op_issue = apb_issue || flush_issue;
   assign op_index = apb_issue ? csr_stat_index : flush_ptr;
 
-  // write-back stage
+  // write-back stage, which also walks the sweep
   reg wb_read;
 
   always @(posedge bank_gclk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_valid <= 1'b0;
+      wb_valid <= 1'b1;
       wb_read  <= 1'b0;
-    end else if (op_issue || wb_valid) begin
-      wb_valid <= op_issue;
+    end else if (sweep_active || op_issue || wb_valid) begin
+      wb_valid <= sweep_active ? (wb_index != LAST_ENTRY) : op_issue;
       wb_read  <= apb_issue;
     end
   end
 
-  reg [STAT_IDX_W-1:0] wb_index;
+  always @(posedge bank_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_index <= {STAT_IDX_W{1'b0}};
+    end else if (sweep_active || op_issue) begin
+      wb_index <= sweep_active ? wb_index + 1'b1 : op_index;
+    end
+  end
+
   reg [ACC_W-1:0] wb_snapshot;
 
   always @(posedge bank_gclk) begin
     if (op_issue) begin
-      wb_index <= op_index;
       wb_snapshot <= acc_flat[op_index*ACC_W+:ACC_W];
     end
   end
@@ -278,15 +283,16 @@ module bv_stat (
   wire [STAT_IDX_W-1:0] bank_wr_addr;
   wire [STAT_W-1:0] bank_wr_data;
 
-  assign bank_wr_en   = sweep_active || wb_valid;
-  assign bank_wr_addr = sweep_active ? sweep_index : wb_index;
+  assign bank_wr_en   = wb_valid;
+  assign bank_wr_addr = wb_index;
   assign bank_wr_data = sweep_active ? {STAT_W{1'b0}} : wb_word;
 
   bv_ram_1r1w #(
       .WIDTH(STAT_W),
       .DEPTH(NUM_STAT)
   ) u_bank (
-      .clk(bank_gclk),
+      .clk(clk),
+      .gate_force(cfg_cg_force),
       .wr_en(bank_wr_en),
       .wr_addr(bank_wr_addr),
       .wr_data(bank_wr_data),

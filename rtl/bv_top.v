@@ -677,6 +677,7 @@ module bv_top (
   ) u_stat (
       .clk              (clk_core),
       .rst_n            (rst_n),
+      .cfg_cg_force     (cfg_cg_force),
       .adm_drop_valid_s3(adm_drop_valid_s3),
       .adm_drop_queue_s3(adm_drop_queue_s3),
       .adm_hovf_valid_s3(adm_hovf_valid_s3),

@@ -36,6 +36,8 @@ module bv_stat_checker (
   localparam [COUNT_W-1:0] ACK_LIMIT = 6;
   localparam [31:0] LAST_STAT = NUM_STAT - 1;
   localparam [STAT_IDX_W-1:0] LAST_ENTRY = LAST_STAT[STAT_IDX_W-1:0];
+  // a bank up to this size is built from flops
+  localparam FLOP_BITS = 4096;
 
   input clk;
   input rst_n;
@@ -190,6 +192,68 @@ module bv_stat_checker (
     end
   endgenerate
 
+  // bank words, read from the wrapper by name, because each build has only
+  // one of the two storage blocks
+  generate
+    if (STAT_W * NUM_STAT <= FLOP_BITS) begin : g_bank_flops
+      wire [NUM_STAT*STAT_W-1:0] words;
+      wire [NUM_STAT-1:0] word_gate_en;
+      wire [NUM_STAT-1:0] word_write;
+
+      assign words = u_bank.g_flops.words;
+      assign word_gate_en = u_bank.g_flops.word_gate_en;
+
+      for (entry = 0; entry < NUM_STAT; entry = entry + 1) begin : g_word
+        localparam [STAT_IDX_W-1:0] ENTRY_ID = entry;
+
+        reg [STAT_W-1:0] word_prev;
+        reg write_prev;
+
+        assign word_write[entry] = bank_wr_en && (bank_wr_addr == ENTRY_ID);
+
+        always @(posedge clk) begin
+          word_prev  <= words[entry*STAT_W+:STAT_W];
+          write_prev <= word_write[entry];
+        end
+
+        a_word_written :
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+            settled && words[entry*STAT_W+:STAT_W] != word_prev |-> write_prev);
+      end
+
+      // every word behind its own gate
+      bv_pwr_checker #(
+          .GROUPS(NUM_STAT),
+          .WIDTH (STAT_W)
+      ) u_pwr_word_checker (
+          .clk(clk),
+          .rst_n(rst_n),
+          .gate_en(word_gate_en),
+          .update(word_write),
+          .state(words)
+      );
+    end else begin : g_bank_array
+      for (entry = 0; entry < NUM_STAT; entry = entry + 1) begin : g_word
+        localparam [STAT_IDX_W-1:0] ENTRY_ID = entry;
+
+        wire [STAT_W-1:0] word;
+        reg [STAT_W-1:0] word_prev;
+        reg write_prev;
+
+        assign word = u_bank.g_array.mem[entry];
+
+        always @(posedge clk) begin
+          word_prev  <= word;
+          write_prev <= bank_wr_en && (bank_wr_addr == ENTRY_ID);
+        end
+
+        a_word_written :
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+            settled && word != word_prev |-> write_prev);
+      end
+    end
+  endgenerate
+
 endmodule
 
 bind bv_stat bv_stat_checker #(
@@ -210,4 +274,16 @@ bind bv_stat bv_stat_checker #(
     .sweep_active(sweep_active),
     .bank_wr_en(bank_wr_en),
     .bank_wr_addr(bank_wr_addr)
+);
+
+// bank read register
+bind bv_stat bv_pwr_checker #(
+    .GROUPS(1),
+    .WIDTH (STAT_W)
+) u_pwr_read_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(u_bank.u_rd_gate.en),
+    .update(op_issue),
+    .state(u_bank.rd_data)
 );
