@@ -5,6 +5,7 @@ module bv_pfc #(
 ) (
     clk,
     rst_n,
+    cfg_cg_force,
     cfg_shared_size,
     cfg_gsel,
     cfg_gprof_alpha,
@@ -31,6 +32,7 @@ module bv_pfc #(
 
   input clk;
   input rst_n;
+  input cfg_cg_force;
   input [CNT_W-1:0] cfg_shared_size;
   input [NUM_GROUPS*PROF_SEL_W-1:0] cfg_gsel;
   input [NUM_GPROF*ALPHA_W-1:0] cfg_gprof_alpha;
@@ -50,11 +52,28 @@ module bv_pfc #(
 
   wire [NUM_GROUPS-1:0] pfc_pending;
   wire [NUM_GROUPS-1:0] pfc_xoff_next;
+  wire [NUM_GROUPS-1:0] state_gate_en;
+  wire [NUM_GROUPS-1:0] timer_gate_en;
   // read by the bound checker only
   wire [NUM_GROUPS*REFRESH_W-1:0] pfc_refresh_timer;
 
+  // Every clock enable is held high through reset, because a simulation that
+  // starts in reset sees no reset edge and the gated clock then applies it.
+  reg out_of_reset;
+  wire force_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  assign force_on = cfg_cg_force || !out_of_reset;
+
   // free shared pool
-  wire [CNT_W:0] shared_diff;
+  wire [  CNT_W:0] shared_diff;
   wire [CNT_W-1:0] shared_free;
 
   assign shared_diff = {1'b0, cfg_shared_size} - {1'b0, acct_in_sh_use};
@@ -125,10 +144,12 @@ module bv_pfc #(
         wire xoff_clear;
         wire take;
         wire expire;
+        wire state_gclk;
+        wire timer_gclk;
         reg xoff_state;
         reg pending;
+        wire timer_load;
         reg [REFRESH_W-1:0] timer;
-        reg [REFRESH_W-1:0] timer_next;
 
         // profile and eligibility
         assign group_profile = cfg_gsel[GROUP*PROF_SEL_W+:PROF_SEL_W];
@@ -166,8 +187,20 @@ module bv_pfc #(
         assign take = pending & pfc_ready[port];
         assign expire = xoff_state & (timer == REFRESH_LAST) & !take;
 
-        // state and pending, every cycle because the free pool moves
-        always @(posedge clk or negedge rst_n) begin
+        // An eligible group that holds cells can cross its threshold in any
+        // cycle, because the free pool moves with the traffic of every group.
+        assign state_gate_en[GROUP] = force_on || xoff_state ||
+            (eligible && !(shared_empty && hdrm_empty)) || take;
+
+        bv_clk_gate u_state_gate (
+            .clk    (clk),
+            .en     (state_gate_en[GROUP]),
+            .test_en(1'b0),
+            .gclk   (state_gclk)
+        );
+
+        // state and pending
+        always @(posedge state_gclk or negedge rst_n) begin
           if (!rst_n) begin
             xoff_state <= 1'b0;
             pending <= 1'b0;
@@ -180,22 +213,23 @@ module bv_pfc #(
         assign pfc_xoff[GROUP] = xoff_state;
         assign pfc_pending[GROUP] = pending;
 
-        // refresh timer
-        always @(*) begin
-          if (take) begin
-            timer_next = cfg_pfc_refresh[port*REFRESH_W+:REFRESH_W];
-          end else if (timer != {REFRESH_W{1'b0}}) begin
-            timer_next = timer - 1'b1;
-          end else begin
-            timer_next = timer;
-          end
-        end
+        // refresh timer, clocked only to reload or count down, so a timer at
+        // zero waits for its take without a clock
+        assign timer_load = xoff_state && (take || (timer != {REFRESH_W{1'b0}}));
+        assign timer_gate_en[GROUP] = force_on || timer_load;
 
-        always @(posedge clk or negedge rst_n) begin
+        bv_clk_gate u_timer_gate (
+            .clk    (clk),
+            .en     (timer_gate_en[GROUP]),
+            .test_en(1'b0),
+            .gclk   (timer_gclk)
+        );
+
+        always @(posedge timer_gclk or negedge rst_n) begin
           if (!rst_n) begin
             timer <= {REFRESH_W{1'b0}};
-          end else if (xoff_state) begin
-            timer <= timer_next;
+          end else if (timer_load) begin
+            timer <= take ? cfg_pfc_refresh[port*REFRESH_W+:REFRESH_W] : timer - 1'b1;
           end
         end
 

@@ -651,6 +651,7 @@ module bv_top (
   ) u_pfc (
       .clk                 (clk_core),
       .rst_n               (rst_n),
+      .cfg_cg_force        (cfg_cg_force),
       .cfg_shared_size     (cfg_shared_size),
       .cfg_gsel            (cfg_gsel),
       .cfg_gprof_alpha     (cfg_gprof_alpha),

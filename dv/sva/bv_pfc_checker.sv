@@ -22,7 +22,9 @@ module bv_pfc_checker #(
     pfc_xoff,
     pfc_xoff_next,
     pfc_pending,
-    pfc_refresh_timer
+    pfc_refresh_timer,
+    state_gate_en,
+    timer_gate_en
 );
 
   // shared include, most of its constants belong to other units
@@ -55,6 +57,8 @@ module bv_pfc_checker #(
   input [NUM_GROUPS-1:0] pfc_xoff_next;
   input [NUM_GROUPS-1:0] pfc_pending;
   input [NUM_GROUPS*REFRESH_W-1:0] pfc_refresh_timer;
+  input [NUM_GROUPS-1:0] state_gate_en;
+  input [NUM_GROUPS-1:0] timer_gate_en;
 
   // threshold from free pool and alpha code
   function automatic [CNT_W-1:0] group_threshold(input [CNT_W-1:0] free, input [ALPHA_W-1:0] alpha);
@@ -84,6 +88,11 @@ module bv_pfc_checker #(
   assign checking = rst_n && reset_seen;
 
   wire [CNT_W-1:0] shared_free;
+
+  // clock gate groups, the update terms recomputed from the ports
+  wire [2*NUM_GROUPS-1:0] state_flops;
+  wire [NUM_GROUPS-1:0] state_update;
+  wire [NUM_GROUPS-1:0] timer_update;
 
   assign shared_free = (cfg_shared_size > acct_in_sh_use) ?
       cfg_shared_size - acct_in_sh_use : {CNT_W{1'b0}};
@@ -140,6 +149,15 @@ module bv_pfc_checker #(
           assign below_xon = hdrm_use == 0 && (shared_use == 0 || shared_use < xon_level);
           assign empty = shared_use == 0 && hdrm_use == 0;
           assign timer = pfc_refresh_timer[GROUP*REFRESH_W+:REFRESH_W];
+
+          // a change of X, a take or an expiry, and a reload or count of R
+          wire take;
+
+          assign take = pfc_pending[GROUP] && pfc_ready[port];
+          assign state_update[GROUP] = pfc_xoff_next[GROUP] != pfc_xoff[GROUP] || take ||
+              (pfc_xoff[GROUP] && timer == 1);
+          assign timer_update[GROUP] = pfc_xoff[GROUP] && (take || timer != 0);
+          assign state_flops[2*GROUP+:2] = {pfc_xoff[GROUP], pfc_pending[GROUP]};
 
           // conditions of the previous cycle
           // these are registered here because Verilator 5.052 under cocotb returns wrong
@@ -248,6 +266,28 @@ module bv_pfc_checker #(
     end
   endgenerate
 
+  bv_pwr_checker #(
+      .GROUPS(NUM_GROUPS),
+      .WIDTH (2)
+  ) u_pwr_state_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gate_en(state_gate_en),
+      .update(state_update),
+      .state(state_flops)
+  );
+
+  bv_pwr_checker #(
+      .GROUPS(NUM_GROUPS),
+      .WIDTH (REFRESH_W)
+  ) u_pwr_timer_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gate_en(timer_gate_en),
+      .update(timer_update),
+      .state(pfc_refresh_timer)
+  );
+
 endmodule
 
 bind bv_pfc bv_pfc_checker #(
@@ -274,5 +314,7 @@ bind bv_pfc bv_pfc_checker #(
     .pfc_xoff(pfc_xoff),
     .pfc_xoff_next(pfc_xoff_next),
     .pfc_pending(pfc_pending),
-    .pfc_refresh_timer(pfc_refresh_timer)
+    .pfc_refresh_timer(pfc_refresh_timer),
+    .state_gate_en(state_gate_en),
+    .timer_gate_en(timer_gate_en)
 );
