@@ -4,6 +4,7 @@ rtl/common/bv_fifo.v
 rtl/common/bv_ram_1r1w.v
 rtl/common/bv_clk_gate.v
 rtl/bv_csr_decode.v
+rtl/bv_csr_reg.v
 rtl/bv_csr_cfg.v
 rtl/bv_csr_live.v
 rtl/bv_csr.v

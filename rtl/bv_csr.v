@@ -67,6 +67,7 @@ module bv_csr (
   localparam FIELD_W = 8;
   localparam INDEX_W = PORT_W + PRIO_W;
   localparam STRB_W = APB_DATA_W / 8;
+  localparam EVENT_W = 8;
 
   // build register
   localparam [31:0] PORTS_VALUE = NUM_PORTS;
@@ -118,7 +119,7 @@ module bv_csr (
   output [CNT_W-1:0] cfg_shared_size;
   output [CNT_W-1:0] cfg_hdrm_size;
   output [EWMA_WEIGHT_W-1:0] cfg_ewma_weight;
-  output reg cfg_cg_force;
+  output cfg_cg_force;
   output [NUM_GPROF*CNT_W-1:0] cfg_gprof_reserve;
   output [NUM_GPROF*CNT_W-1:0] cfg_gprof_hdrm_limit;
   output [NUM_GPROF*CNT_W-1:0] cfg_gprof_xon_offset;
@@ -187,6 +188,21 @@ module bv_csr (
       .dec_stat_index(dec_stat_index)
   );
 
+  // Every clock enable is held high through reset, because a simulation that
+  // starts in reset sees no reset edge and the gated clock then applies it.
+  reg  out_of_reset;
+  wire force_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  assign force_on = cfg_cg_force || !out_of_reset;
+
   // access sequencing
   reg [1:0] apb_state;
   wire capture;
@@ -211,7 +227,16 @@ module bv_csr (
     end
   end
 
-  // captured access
+  // captured access and statistics request
+  wire access_gclk;
+
+  bv_clk_gate u_access_gate (
+      .clk    (clk),
+      .en     (force_on || capture || stat_csr_ack),
+      .test_en(1'b0),
+      .gclk   (access_gclk)
+  );
+
   reg acc_write;
   reg acc_err;
   reg [APB_DATA_W-1:0] acc_wdata;
@@ -231,7 +256,7 @@ module bv_csr (
   reg [FIELD_W-1:0] acc_field;
   reg [INDEX_W-1:0] acc_index;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge access_gclk or negedge rst_n) begin
     if (!rst_n) begin
       acc_write <= 1'b0;
       acc_err <= 1'b0;
@@ -287,8 +312,15 @@ module bv_csr (
   assign wr_done = complete && acc_write && !acc_err;
   assign rd_done = complete && !acc_write && !acc_err;
 
+  // the same without the handshake, as clock enables from registers
+  wire wr_gate_en;
+  wire rd_gate_en;
+
+  assign wr_gate_en = (apb_state == APB_ACCESS) && acc_write && !acc_err;
+  assign rd_gate_en = (apb_state == APB_ACCESS) && !acc_write && !acc_err;
+
   // statistics request
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge access_gclk or negedge rst_n) begin
     if (!rst_n) begin
       csr_stat_req <= 1'b0;
     end else if ((capture && stat_read) || stat_csr_ack) begin
@@ -296,7 +328,7 @@ module bv_csr (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge access_gclk or negedge rst_n) begin
     if (!rst_n) begin
       csr_stat_index <= {STAT_IDX_W{1'b0}};
     end else if (capture && stat_read) begin
@@ -322,8 +354,10 @@ module bv_csr (
   assign sel_malformed_count = acc_global && (acc_field == REG_MALFORMED_COUNT[FIELD_W-1:0]);
 
   // commit
+  wire commit_gate_en;
   wire commit_en;
 
+  assign commit_gate_en = wr_gate_en && sel_commit && acc_wdata[COMMIT_BIT] && wr_mask[COMMIT_BIT];
   assign commit_en = wr_done && sel_commit && acc_wdata[COMMIT_BIT] && wr_mask[COMMIT_BIT];
 
   always @(posedge clk or negedge rst_n) begin
@@ -335,25 +369,30 @@ module bv_csr (
   end
 
   // control and interrupt enables
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_cg_force <= 1'b0;
-    end else if (wr_done && sel_ctrl && wr_mask[CTRL_CG_FORCE_BIT]) begin
-      cfg_cg_force <= acc_wdata[CTRL_CG_FORCE_BIT];
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(1)
+  ) u_ctrl (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (wr_gate_en && sel_ctrl)),
+      .load   (wr_done && sel_ctrl && wr_mask[CTRL_CG_FORCE_BIT]),
+      .d      (acc_wdata[CTRL_CG_FORCE_BIT]),
+      .q      (cfg_cg_force)
+  );
 
-  reg [IRQ_W-1:0] irq_enable;
-  reg [IRQ_W-1:0] irq_status;
+  wire [IRQ_W-1:0] irq_enable;
+  wire [IRQ_W-1:0] irq_status;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_enable <= {IRQ_W{1'b0}};
-    end else if (wr_done && sel_irq_enable) begin
-      irq_enable <= (irq_enable & ~wr_mask[IRQ_W-1:0])
-          | (acc_wdata[IRQ_W-1:0] & wr_mask[IRQ_W-1:0]);
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(IRQ_W)
+  ) u_irq_enable (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (wr_gate_en && sel_irq_enable)),
+      .load   (wr_done && sel_irq_enable),
+      .d      ((irq_enable & ~wr_mask[IRQ_W-1:0]) | (acc_wdata[IRQ_W-1:0] & wr_mask[IRQ_W-1:0])),
+      .q      (irq_enable)
+  );
 
   // interrupt status, an event in the cycle of a clear keeps its bit
   wire [IRQ_W-1:0] irq_event;
@@ -365,38 +404,49 @@ module bv_csr (
   assign irq_clear = (wr_done && sel_irq_status) ? acc_wdata[IRQ_W-1:0] & wr_mask[IRQ_W-1:0]
       : {IRQ_W{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status <= {IRQ_W{1'b0}};
-    end else if ((|irq_event) || (|irq_clear)) begin
-      irq_status <= (irq_status & ~irq_clear) | irq_event;
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(IRQ_W)
+  ) u_irq_status (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (|irq_event) || (wr_gate_en && sel_irq_status)),
+      .load   ((|irq_event) || (|irq_clear)),
+      .d      ((irq_status & ~irq_clear) | irq_event),
+      .q      (irq_status)
+  );
 
   assign irq = |(irq_status & irq_enable);
 
+  // error events, registered once more for the counters
+  wire [EVENT_W-1:0] event_in;
+  wire [EVENT_W-1:0] event_q;
+  wire event_load;
+  wire [1:0] hovf_event;
+  wire [1:0] relerr_event;
+  wire [3:0] malformed_event;
+
+  assign event_in = {adm_malformed_s3, adm_relerr_valid_s3, adm_hovf_valid_s3};
+  assign event_load = (|event_in) || (|event_q);
+  assign {malformed_event, relerr_event, hovf_event} = event_q;
+
+  bv_csr_reg #(
+      .WIDTH(EVENT_W)
+  ) u_event (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || event_load),
+      .load   (event_load),
+      .d      (event_in),
+      .q      (event_q)
+  );
+
   // global error counters
-  reg [1:0] hovf_event;
-  reg [1:0] relerr_event;
-  reg [3:0] malformed_event;
   wire [2:0] hovf_add;
   wire [2:0] relerr_add;
   wire [2:0] malformed_add;
-  reg [STAT_W-1:0] hovf_count;
-  reg [STAT_W-1:0] relerr_count;
-  reg [STAT_W-1:0] malformed_count;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hovf_event <= 2'b00;
-      relerr_event <= 2'b00;
-      malformed_event <= 4'b0000;
-    end else begin
-      hovf_event <= adm_hovf_valid_s3;
-      relerr_event <= adm_relerr_valid_s3;
-      malformed_event <= adm_malformed_s3;
-    end
-  end
+  wire [STAT_W-1:0] hovf_count;
+  wire [STAT_W-1:0] relerr_count;
+  wire [STAT_W-1:0] malformed_count;
 
   assign hovf_add = {2'b00, hovf_event[0]} + {2'b00, hovf_event[1]};
   assign relerr_add = {2'b00, relerr_event[0]} + {2'b00, relerr_event[1]};
@@ -427,29 +477,38 @@ module bv_csr (
   assign relerr_clear = rd_done && sel_relerr_count;
   assign malformed_clear = rd_done && sel_malformed_count;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hovf_count <= {STAT_W{1'b0}};
-    end else if (hovf_clear || (|hovf_event)) begin
-      hovf_count <= hovf_clear ? {{(STAT_W - 3) {1'b0}}, hovf_add} : hovf_next;
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(STAT_W)
+  ) u_hovf_count (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (|hovf_event) || (rd_gate_en && sel_hovf_count)),
+      .load   (hovf_clear || (|hovf_event)),
+      .d      (hovf_clear ? {{(STAT_W - 3) {1'b0}}, hovf_add} : hovf_next),
+      .q      (hovf_count)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      relerr_count <= {STAT_W{1'b0}};
-    end else if (relerr_clear || (|relerr_event)) begin
-      relerr_count <= relerr_clear ? {{(STAT_W - 3) {1'b0}}, relerr_add} : relerr_next;
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(STAT_W)
+  ) u_relerr_count (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (|relerr_event) || (rd_gate_en && sel_relerr_count)),
+      .load   (relerr_clear || (|relerr_event)),
+      .d      (relerr_clear ? {{(STAT_W - 3) {1'b0}}, relerr_add} : relerr_next),
+      .q      (relerr_count)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      malformed_count <= {STAT_W{1'b0}};
-    end else if (malformed_clear || (|malformed_event)) begin
-      malformed_count <= malformed_clear ? {{(STAT_W - 3) {1'b0}}, malformed_add} : malformed_next;
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(STAT_W)
+  ) u_malformed_count (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (|malformed_event) || (rd_gate_en && sel_malformed_count)),
+      .load   (malformed_clear || (|malformed_event)),
+      .d      (malformed_clear ? {{(STAT_W - 3) {1'b0}}, malformed_add} : malformed_next),
+      .q      (malformed_count)
+  );
 
   // configuration sets
   wire [APB_DATA_W-1:0] cfg_rdata;
@@ -463,7 +522,10 @@ module bv_csr (
   ) u_cfg (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .force_on            (force_on),
+      .wr_gate_en          (wr_gate_en),
       .wr_en               (wr_done),
+      .commit_gate_en      (commit_gate_en),
       .commit_en           (commit_en),
       .sel_global          (acc_global),
       .sel_gprof           (acc_gprof),

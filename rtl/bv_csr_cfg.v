@@ -1,7 +1,10 @@
 module bv_csr_cfg (
     clk,
     rst_n,
+    force_on,
+    wr_gate_en,
     wr_en,
+    commit_gate_en,
     commit_en,
     sel_global,
     sel_gprof,
@@ -58,7 +61,10 @@ module bv_csr_cfg (
 
   input clk;
   input rst_n;
+  input force_on;
+  input wr_gate_en;
   input wr_en;
+  input commit_gate_en;
   input commit_en;
   input sel_global;
   input sel_gprof;
@@ -95,159 +101,210 @@ module bv_csr_cfg (
   output reg [NUM_PORTS*REFRESH_W-1:0] cfg_pfc_refresh;
 
   // shadow set
-  reg [CNT_W-1:0] shared_size;
-  reg [CNT_W-1:0] hdrm_size;
-  reg [EWMA_WEIGHT_W-1:0] ewma_weight;
-  reg [NUM_GPROF*CNT_W-1:0] gprof_reserve;
-  reg [NUM_GPROF*CNT_W-1:0] gprof_hdrm_limit;
-  reg [NUM_GPROF*CNT_W-1:0] gprof_xon_offset;
-  reg [NUM_GPROF*ALPHA_W-1:0] gprof_alpha;
-  reg [NUM_GPROF-1:0] gprof_lossless;
-  reg [NUM_QPROF*CNT_W-1:0] qprof_reserve;
-  reg [NUM_QPROF*ALPHA_W-1:0] qprof_alpha;
-  reg [NUM_QPROF-1:0] qprof_ecn_en;
-  reg [NUM_QPROF-1:0] qprof_ewma_en;
-  reg [NUM_QPROF*CURVE_SEL_W-1:0] qprof_curve;
-  reg [NUM_GROUPS*PROF_SEL_W-1:0] gsel;
-  reg [NUM_QUEUES*PROF_SEL_W-1:0] qsel;
-  reg [NUM_CURVES*NUM_K*CNT_W-1:0] curve_k;
-  reg [NUM_CURVES*NUM_SEGS*PROB_W-1:0] curve_p;
-  reg [NUM_CURVES*NUM_SEGS*SLOPE_W-1:0] curve_slope;
-  reg [NUM_PORTS-1:0] pfc_en;
-  reg [NUM_PORTS*QUANTA_W-1:0] pfc_quanta;
-  reg [NUM_PORTS*REFRESH_W-1:0] pfc_refresh;
+  wire [CNT_W-1:0] shared_size;
+  wire [CNT_W-1:0] hdrm_size;
+  wire [EWMA_WEIGHT_W-1:0] ewma_weight;
+  wire [NUM_GPROF*CNT_W-1:0] gprof_reserve;
+  wire [NUM_GPROF*CNT_W-1:0] gprof_hdrm_limit;
+  wire [NUM_GPROF*CNT_W-1:0] gprof_xon_offset;
+  wire [NUM_GPROF*ALPHA_W-1:0] gprof_alpha;
+  wire [NUM_GPROF-1:0] gprof_lossless;
+  wire [NUM_QPROF*CNT_W-1:0] qprof_reserve;
+  wire [NUM_QPROF*ALPHA_W-1:0] qprof_alpha;
+  wire [NUM_QPROF-1:0] qprof_ecn_en;
+  wire [NUM_QPROF-1:0] qprof_ewma_en;
+  wire [NUM_QPROF*CURVE_SEL_W-1:0] qprof_curve;
+  wire [NUM_GROUPS*PROF_SEL_W-1:0] gsel;
+  wire [NUM_QUEUES*PROF_SEL_W-1:0] qsel;
+  wire [NUM_CURVES*NUM_K*CNT_W-1:0] curve_k;
+  wire [NUM_CURVES*NUM_SEGS*PROB_W-1:0] curve_p;
+  wire [NUM_CURVES*NUM_SEGS*SLOPE_W-1:0] curve_slope;
+  wire [NUM_PORTS-1:0] pfc_en;
+  wire [NUM_PORTS*QUANTA_W-1:0] pfc_quanta;
+  wire [NUM_PORTS*REFRESH_W-1:0] pfc_refresh;
 
   // written word, the addressed register with the strobed bytes replaced
   wire [APB_DATA_W-1:0] wr_word;
 
   assign wr_word = (rd_data & ~wr_mask) | (wr_data & wr_mask);
 
-  // pool sizes and weight
-  wire wr_shared_size;
-  wire wr_hdrm_size;
-  wire wr_ewma_weight;
+  // shadow registers, each clocked by the write decode of its own address
+  wire hit_shared_size;
+  wire hit_hdrm_size;
+  wire hit_ewma_weight;
 
-  assign wr_shared_size = wr_en && sel_global && (field == REG_SHARED_POOL_SIZE[FIELD_W-1:0]);
-  assign wr_hdrm_size   = wr_en && sel_global && (field == REG_HDRM_POOL_SIZE[FIELD_W-1:0]);
-  assign wr_ewma_weight = wr_en && sel_global && (field == REG_EWMA_WEIGHT[FIELD_W-1:0]);
+  assign hit_shared_size = sel_global && (field == REG_SHARED_POOL_SIZE[FIELD_W-1:0]);
+  assign hit_hdrm_size   = sel_global && (field == REG_HDRM_POOL_SIZE[FIELD_W-1:0]);
+  assign hit_ewma_weight = sel_global && (field == REG_EWMA_WEIGHT[FIELD_W-1:0]);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shared_size <= CELLS_RESET;
-    end else if (wr_shared_size) begin
-      shared_size <= wr_word[CNT_W-1:0];
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(CNT_W),
+      .RESET(CELLS_RESET)
+  ) u_shared_size (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (wr_gate_en && hit_shared_size)),
+      .load   (wr_en && hit_shared_size),
+      .d      (wr_word[CNT_W-1:0]),
+      .q      (shared_size)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdrm_size <= {CNT_W{1'b0}};
-    end else if (wr_hdrm_size) begin
-      hdrm_size <= wr_word[CNT_W-1:0];
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(CNT_W)
+  ) u_hdrm_size (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (wr_gate_en && hit_hdrm_size)),
+      .load   (wr_en && hit_hdrm_size),
+      .d      (wr_word[CNT_W-1:0]),
+      .q      (hdrm_size)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ewma_weight <= {EWMA_WEIGHT_W{1'b0}};
-    end else if (wr_ewma_weight) begin
-      ewma_weight <= wr_word[EWMA_WEIGHT_W-1:0];
-    end
-  end
+  bv_csr_reg #(
+      .WIDTH(EWMA_WEIGHT_W)
+  ) u_ewma_weight (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .gate_en(force_on || (wr_gate_en && hit_ewma_weight)),
+      .load   (wr_en && hit_ewma_weight),
+      .d      (wr_word[EWMA_WEIGHT_W-1:0]),
+      .q      (ewma_weight)
+  );
 
   // group and queue profiles
   genvar profile;
   generate
     for (profile = 0; profile < NUM_GPROF; profile = profile + 1) begin : g_gprof
-      wire wr_entry;
+      wire hit_entry;
+      wire hit_reserve;
+      wire hit_ctrl;
+      wire hit_hdrm_limit;
+      wire hit_xon_offset;
 
-      assign wr_entry = wr_en && sel_gprof && (entry == profile);
+      assign hit_entry = sel_gprof && (entry == profile);
+      assign hit_reserve = hit_entry && (field == GPROF_RESERVE[FIELD_W-1:0]);
+      assign hit_ctrl = hit_entry && (field == GPROF_CTRL[FIELD_W-1:0]);
+      assign hit_hdrm_limit = hit_entry && (field == GPROF_HDRM_LIMIT[FIELD_W-1:0]);
+      assign hit_xon_offset = hit_entry && (field == GPROF_XON_OFFSET[FIELD_W-1:0]);
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          gprof_reserve[profile*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-        end else if (wr_entry && (field == GPROF_RESERVE[FIELD_W-1:0])) begin
-          gprof_reserve[profile*CNT_W+:CNT_W] <= wr_word[CNT_W-1:0];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(CNT_W)
+      ) u_reserve (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_reserve)),
+          .load   (wr_en && hit_reserve),
+          .d      (wr_word[CNT_W-1:0]),
+          .q      (gprof_reserve[profile*CNT_W+:CNT_W])
+      );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          gprof_alpha[profile*ALPHA_W+:ALPHA_W] <= ALPHA_ONE;
-          gprof_lossless[profile] <= 1'b0;
-        end else if (wr_entry && (field == GPROF_CTRL[FIELD_W-1:0])) begin
-          gprof_alpha[profile*ALPHA_W+:ALPHA_W] <= wr_word[PROF_ALPHA_LSB+:ALPHA_W];
-          gprof_lossless[profile] <= wr_word[GPROF_LOSSLESS_BIT];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(ALPHA_W + 1),
+          .RESET({1'b0, ALPHA_ONE})
+      ) u_ctrl (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_ctrl)),
+          .load   (wr_en && hit_ctrl),
+          .d      ({wr_word[GPROF_LOSSLESS_BIT], wr_word[PROF_ALPHA_LSB+:ALPHA_W]}),
+          .q      ({gprof_lossless[profile], gprof_alpha[profile*ALPHA_W+:ALPHA_W]})
+      );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          gprof_hdrm_limit[profile*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-        end else if (wr_entry && (field == GPROF_HDRM_LIMIT[FIELD_W-1:0])) begin
-          gprof_hdrm_limit[profile*CNT_W+:CNT_W] <= wr_word[CNT_W-1:0];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(CNT_W)
+      ) u_hdrm_limit (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_hdrm_limit)),
+          .load   (wr_en && hit_hdrm_limit),
+          .d      (wr_word[CNT_W-1:0]),
+          .q      (gprof_hdrm_limit[profile*CNT_W+:CNT_W])
+      );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          gprof_xon_offset[profile*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-        end else if (wr_entry && (field == GPROF_XON_OFFSET[FIELD_W-1:0])) begin
-          gprof_xon_offset[profile*CNT_W+:CNT_W] <= wr_word[CNT_W-1:0];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(CNT_W)
+      ) u_xon_offset (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_xon_offset)),
+          .load   (wr_en && hit_xon_offset),
+          .d      (wr_word[CNT_W-1:0]),
+          .q      (gprof_xon_offset[profile*CNT_W+:CNT_W])
+      );
     end
 
     for (profile = 0; profile < NUM_QPROF; profile = profile + 1) begin : g_qprof
-      wire wr_entry;
+      wire hit_entry;
+      wire hit_reserve;
+      wire hit_ctrl;
 
-      assign wr_entry = wr_en && sel_qprof && (entry == profile);
+      assign hit_entry = sel_qprof && (entry == profile);
+      assign hit_reserve = hit_entry && (field == QPROF_RESERVE[FIELD_W-1:0]);
+      assign hit_ctrl = hit_entry && (field == QPROF_CTRL[FIELD_W-1:0]);
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          qprof_reserve[profile*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-        end else if (wr_entry && (field == QPROF_RESERVE[FIELD_W-1:0])) begin
-          qprof_reserve[profile*CNT_W+:CNT_W] <= wr_word[CNT_W-1:0];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(CNT_W)
+      ) u_reserve (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_reserve)),
+          .load   (wr_en && hit_reserve),
+          .d      (wr_word[CNT_W-1:0]),
+          .q      (qprof_reserve[profile*CNT_W+:CNT_W])
+      );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          qprof_alpha[profile*ALPHA_W+:ALPHA_W] <= ALPHA_ONE;
-          qprof_ecn_en[profile] <= 1'b0;
-          qprof_ewma_en[profile] <= 1'b0;
-          qprof_curve[profile*CURVE_SEL_W+:CURVE_SEL_W] <= {CURVE_SEL_W{1'b0}};
-        end else if (wr_entry && (field == QPROF_CTRL[FIELD_W-1:0])) begin
-          qprof_alpha[profile*ALPHA_W+:ALPHA_W] <= wr_word[PROF_ALPHA_LSB+:ALPHA_W];
-          qprof_ecn_en[profile] <= wr_word[QPROF_ECN_EN_BIT];
-          qprof_ewma_en[profile] <= wr_word[QPROF_EWMA_EN_BIT];
-          qprof_curve[profile*CURVE_SEL_W+:CURVE_SEL_W] <= wr_word[QPROF_CURVE_LSB+:CURVE_SEL_W];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(ALPHA_W + CURVE_SEL_W + 2),
+          .RESET({{(CURVE_SEL_W + 2) {1'b0}}, ALPHA_ONE})
+      ) u_ctrl (
+          .clk(clk),
+          .rst_n(rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_ctrl)),
+          .load(wr_en && hit_ctrl),
+          .d({
+            wr_word[QPROF_CURVE_LSB+:CURVE_SEL_W],
+            wr_word[QPROF_EWMA_EN_BIT],
+            wr_word[QPROF_ECN_EN_BIT],
+            wr_word[PROF_ALPHA_LSB+:ALPHA_W]
+          }),
+          .q({
+            qprof_curve[profile*CURVE_SEL_W+:CURVE_SEL_W],
+            qprof_ewma_en[profile],
+            qprof_ecn_en[profile],
+            qprof_alpha[profile*ALPHA_W+:ALPHA_W]
+          })
+      );
     end
   endgenerate
 
-  // curves
+  // curves, one register per breakpoint, probability and slope
   genvar curve;
   genvar point;
   generate
     for (curve = 0; curve < NUM_CURVES; curve = curve + 1) begin : g_curve
-      wire wr_entry;
+      wire hit_entry;
 
-      assign wr_entry = wr_en && sel_curve && (entry == curve);
+      assign hit_entry = sel_curve && (entry == curve);
 
       for (point = 0; point < NUM_K; point = point + 1) begin : g_k
         localparam [31:0] K_OFFSET = K0_OFFSET + 4 * point;
         localparam [FIELD_W-1:0] K_FIELD = K_OFFSET[FIELD_W-1:0];
         localparam SLOT = curve * NUM_K + point;
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            curve_k[SLOT*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-          end else if (wr_entry && (field == K_FIELD)) begin
-            curve_k[SLOT*CNT_W+:CNT_W] <= wr_word[CNT_W-1:0];
-          end
-        end
+        wire hit_k;
+
+        assign hit_k = hit_entry && (field == K_FIELD);
+
+        bv_csr_reg #(
+            .WIDTH(CNT_W)
+        ) u_k (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .gate_en(force_on || (wr_gate_en && hit_k)),
+            .load   (wr_en && hit_k),
+            .d      (wr_word[CNT_W-1:0]),
+            .q      (curve_k[SLOT*CNT_W+:CNT_W])
+        );
       end
 
       for (point = 0; point < NUM_SEGS; point = point + 1) begin : g_seg
@@ -257,23 +314,33 @@ module bv_csr_cfg (
         localparam [FIELD_W-1:0] SLOPE_FIELD = SLOPE_OFFSET[FIELD_W-1:0];
         localparam SLOT = curve * NUM_SEGS + point;
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            curve_p[SLOT*PROB_W+:PROB_W] <= {PROB_W{1'b0}};
-          end else if (wr_entry && (field == P_FIELD)) begin
-            curve_p[SLOT*PROB_W+:PROB_W] <= wr_word[PROB_W-1:0];
-          end
-        end
+        wire hit_p;
+        wire hit_slope;
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            curve_slope[SLOT*SLOPE_W+:SLOPE_W] <= {SLOPE_W{1'b0}};
-          end else if (wr_entry && (field == SLOPE_FIELD)) begin
-            curve_slope[SLOT*SLOPE_W+:SLOPE_W] <= {
-              wr_word[SLOPE_TERM1_LSB+:SLOPE_TERM_W], wr_word[SLOPE_TERM_W-1:0]
-            };
-          end
-        end
+        assign hit_p = hit_entry && (field == P_FIELD);
+        assign hit_slope = hit_entry && (field == SLOPE_FIELD);
+
+        bv_csr_reg #(
+            .WIDTH(PROB_W)
+        ) u_p (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .gate_en(force_on || (wr_gate_en && hit_p)),
+            .load   (wr_en && hit_p),
+            .d      (wr_word[PROB_W-1:0]),
+            .q      (curve_p[SLOT*PROB_W+:PROB_W])
+        );
+
+        bv_csr_reg #(
+            .WIDTH(SLOPE_W)
+        ) u_slope (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .gate_en(force_on || (wr_gate_en && hit_slope)),
+            .load   (wr_en && hit_slope),
+            .d      ({wr_word[SLOPE_TERM1_LSB+:SLOPE_TERM_W], wr_word[SLOPE_TERM_W-1:0]}),
+            .q      (curve_slope[SLOT*SLOPE_W+:SLOPE_W])
+        );
       end
     end
   endgenerate
@@ -283,62 +350,93 @@ module bv_csr_cfg (
   genvar prio;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-      wire wr_gsel;
-      wire wr_qsel;
-      wire wr_pfc;
+      wire hit_gsel;
+      wire hit_qsel;
+      wire hit_pfc_ctrl;
+      wire hit_pfc_quanta;
+      wire hit_pfc_refresh;
+      wire [NUM_PRIOS*PROF_SEL_W-1:0] sel_word;
 
-      assign wr_gsel = wr_en && sel_gsel && (entry == port);
-      assign wr_qsel = wr_en && sel_qsel && (entry == port);
-      assign wr_pfc  = wr_en && sel_pfc && (entry == port);
+      assign hit_gsel = sel_gsel && (entry == port);
+      assign hit_qsel = sel_qsel && (entry == port);
+      assign hit_pfc_ctrl = sel_pfc && (entry == port) && (field == PFC_CTRL[FIELD_W-1:0]);
+      assign hit_pfc_quanta = sel_pfc && (entry == port) && (field == PFC_QUANTA[FIELD_W-1:0]);
+      assign hit_pfc_refresh = sel_pfc && (entry == port) && (field == PFC_REFRESH[FIELD_W-1:0]);
 
+      // priority fields packed at the dense index
       for (prio = 0; prio < NUM_PRIOS; prio = prio + 1) begin : g_prio
-        localparam INDEX = port * NUM_PRIOS + prio;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            gsel[INDEX*PROF_SEL_W+:PROF_SEL_W] <= {PROF_SEL_W{1'b0}};
-          end else if (wr_gsel) begin
-            gsel[INDEX*PROF_SEL_W+:PROF_SEL_W] <= wr_word[SEL_FIELD_STRIDE*prio+:PROF_SEL_W];
-          end
-        end
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            qsel[INDEX*PROF_SEL_W+:PROF_SEL_W] <= {PROF_SEL_W{1'b0}};
-          end else if (wr_qsel) begin
-            qsel[INDEX*PROF_SEL_W+:PROF_SEL_W] <= wr_word[SEL_FIELD_STRIDE*prio+:PROF_SEL_W];
-          end
-        end
+        assign sel_word[prio*PROF_SEL_W+:PROF_SEL_W] = wr_word[SEL_FIELD_STRIDE*prio+:PROF_SEL_W];
       end
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pfc_en[port] <= 1'b0;
-        end else if (wr_pfc && (field == PFC_CTRL[FIELD_W-1:0])) begin
-          pfc_en[port] <= wr_word[PFC_ENABLE_BIT];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(NUM_PRIOS * PROF_SEL_W)
+      ) u_gsel (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_gsel)),
+          .load   (wr_en && hit_gsel),
+          .d      (sel_word),
+          .q      (gsel[port*NUM_PRIOS*PROF_SEL_W+:NUM_PRIOS*PROF_SEL_W])
+      );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pfc_quanta[port*QUANTA_W+:QUANTA_W] <= QUANTA_RESET;
-        end else if (wr_pfc && (field == PFC_QUANTA[FIELD_W-1:0])) begin
-          pfc_quanta[port*QUANTA_W+:QUANTA_W] <= wr_word[QUANTA_W-1:0];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(NUM_PRIOS * PROF_SEL_W)
+      ) u_qsel (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_qsel)),
+          .load   (wr_en && hit_qsel),
+          .d      (sel_word),
+          .q      (qsel[port*NUM_PRIOS*PROF_SEL_W+:NUM_PRIOS*PROF_SEL_W])
+      );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pfc_refresh[port*REFRESH_W+:REFRESH_W] <= {REFRESH_W{1'b0}};
-        end else if (wr_pfc && (field == PFC_REFRESH[FIELD_W-1:0])) begin
-          pfc_refresh[port*REFRESH_W+:REFRESH_W] <= wr_word[REFRESH_W-1:0];
-        end
-      end
+      bv_csr_reg #(
+          .WIDTH(1)
+      ) u_pfc_ctrl (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_pfc_ctrl)),
+          .load   (wr_en && hit_pfc_ctrl),
+          .d      (wr_word[PFC_ENABLE_BIT]),
+          .q      (pfc_en[port])
+      );
+
+      bv_csr_reg #(
+          .WIDTH(QUANTA_W),
+          .RESET(QUANTA_RESET)
+      ) u_pfc_quanta (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_pfc_quanta)),
+          .load   (wr_en && hit_pfc_quanta),
+          .d      (wr_word[QUANTA_W-1:0]),
+          .q      (pfc_quanta[port*QUANTA_W+:QUANTA_W])
+      );
+
+      bv_csr_reg #(
+          .WIDTH(REFRESH_W)
+      ) u_pfc_refresh (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .gate_en(force_on || (wr_gate_en && hit_pfc_refresh)),
+          .load   (wr_en && hit_pfc_refresh),
+          .d      (wr_word[REFRESH_W-1:0]),
+          .q      (pfc_refresh[port*REFRESH_W+:REFRESH_W])
+      );
     end
   endgenerate
 
-  // active set
-  always @(posedge clk or negedge rst_n) begin
+  // active set, clocked by the commit
+  wire active_gclk;
+
+  bv_clk_gate u_active_gate (
+      .clk    (clk),
+      .en     (force_on || commit_gate_en),
+      .test_en(1'b0),
+      .gclk   (active_gclk)
+  );
+
+  always @(posedge active_gclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_shared_size <= CELLS_RESET;
       cfg_hdrm_size   <= {CNT_W{1'b0}};
@@ -350,7 +448,7 @@ module bv_csr_cfg (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge active_gclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_gprof_reserve <= {(NUM_GPROF * CNT_W) {1'b0}};
       cfg_gprof_hdrm_limit <= {(NUM_GPROF * CNT_W) {1'b0}};
@@ -366,7 +464,7 @@ module bv_csr_cfg (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge active_gclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_qprof_reserve <= {(NUM_QPROF * CNT_W) {1'b0}};
       cfg_qprof_alpha   <= {NUM_QPROF{ALPHA_ONE}};
@@ -382,7 +480,7 @@ module bv_csr_cfg (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge active_gclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_gsel <= {(NUM_GROUPS * PROF_SEL_W) {1'b0}};
       cfg_qsel <= {(NUM_QUEUES * PROF_SEL_W) {1'b0}};
@@ -392,7 +490,7 @@ module bv_csr_cfg (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge active_gclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_curve_k <= {(NUM_CURVES * NUM_K * CNT_W) {1'b0}};
       cfg_curve_p <= {(NUM_CURVES * NUM_SEGS * PROB_W) {1'b0}};
@@ -404,7 +502,7 @@ module bv_csr_cfg (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge active_gclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_pfc_en <= {NUM_PORTS{1'b0}};
       cfg_pfc_quanta <= {NUM_PORTS{QUANTA_RESET}};
