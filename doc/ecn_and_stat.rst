@@ -275,6 +275,10 @@ Ports
      - in
      - 1
      - core clock, synchronized active-low reset
+   * - ``cfg_cg_force``
+     - in
+     - 1
+     - bv_csr, ``CTRL.CG_FORCE``, for the gates inside the bank
    * - ``adm_drop_valid_s3``, ``adm_hovf_valid_s3``
      - in
      - 2
@@ -396,6 +400,10 @@ Reset sweep
 After reset the write port writes zero to entries 0 to ``NUM_STAT - 1``, one
 per cycle, starting in the first cycle after release. ``stat_init_done`` rises
 ``NUM_STAT`` edges after release, and no flush or APB read is issued before it.
+The sweep runs through the write-back stage, whose valid and entry registers
+reset to 1 and 0 and step through the entries, so the write enable and address
+of the bank come straight from registers. Its zero word is selected on the data
+path only.
 The accumulators count during the sweep, though no event can occur while every
 request ready is low and every group is empty.
 
@@ -481,16 +489,16 @@ Registers
      - ``STAT_IDX_W``
      - 0
      - a cycle with no APB read after the sweep
-   * - sweep index and active flag
+   * - sweep active flag
      - 1
-     - ``STAT_IDX_W + 1``
-     - 0, active
-     - every cycle of the sweep
+     - 1
+     - active
+     - the last cycle of the sweep
    * - operation in flight (valid, read, entry, snapshot)
      - 1
      - ``STAT_IDX_W + ACC_W + 2``
-     - valid 0
-     - an operation is issued, or one is in flight
+     - valid 1, read 0, entry 0
+     - every cycle of the sweep, an operation is issued, or one is in flight
    * - forward hit and word
      - 1
      - 33
@@ -569,6 +577,10 @@ Assertions
      - sweep
      - every entry is written during the sweep, ``stat_init_done`` rises within
        ``NUM_STAT + 8`` cycles of reset release and stays high
+   * - ``bv_stat_checker``
+     - bank words
+     - a word changes only at an edge that ends a cycle with a bank write to
+       it, in the flop and the macro build of the bank
    * - ``bv_stat_checker``
      - request handshake
      - ``csr_stat_req`` and ``csr_stat_index`` hold until the acknowledge and

@@ -4,8 +4,9 @@ bv_pfc
 bv_pfc keeps the XOFF state, the pending bit and the refresh timer of every
 ingress group, and drives one PFC request stream per port. It reads the
 registered counters of bv_acct and the active configuration set, and it holds
-no copy of either. Every group is evaluated in every cycle, because the free
-shared pool moves with the traffic of all other groups.
+no copy of either. The XOFF condition of every group is evaluated in every
+cycle, because the free shared pool moves with the traffic of all other groups,
+but the registers of a group are clocked only in cycles where they can change.
 
 Ports
 -----
@@ -21,6 +22,10 @@ Ports
      - in
      - 1
      - core clock, synchronized active-low reset
+   * - ``cfg_cg_force``
+     - in
+     - 1
+     - bv_csr, ``CTRL.CG_FORCE``
    * - ``cfg_shared_size``
      - in
      - ``CNT_W``
@@ -96,17 +101,22 @@ Registers
      - group
      - 1
      - 0
-     - every cycle
+     - every cycle with the state gate open
    * - pending ``P``
      - group
      - 1
      - 0
-     - every cycle
+     - every cycle with the state gate open
    * - refresh timer ``R``
      - group
      - 16
      - 0
-     - only while ``X`` is set
+     - a reload or a count down while ``X`` is set
+   * - reset flag
+     - unit
+     - 1
+     - 0
+     - every cycle
 
 Threshold datapath
 ------------------
@@ -177,10 +187,19 @@ Eligibility and timers
 
 A commit that makes a profile lossy, or clears the port enable, drops ``xoff``
 in the same cycle. ``X`` clears at the next edge and the change raises one XON.
-The timer of a group is written only while its ``X`` is set, which covers every
-reload, so ``X`` is its clock enable. An idle timer keeps its last count and is
-reloaded by the first XOFF taken after the group enters XOFF again. A refresh
-interval of 0 loads 0 and never expires.
+The timer of a group is written only while its ``X`` is set and it reloads or
+counts down. A timer at zero waits for its take without a clock, and an idle
+timer keeps its last count until the first XOFF taken after the group enters
+XOFF again. A refresh interval of 0 loads 0 and never expires.
+
+Clock gates
+-----------
+
+Each group has two gates, one for ``X`` and ``P`` and one for ``R``. Their
+enables are formed inside the unit from its own registers and inputs and are
+listed under Enables inside the units in the Clock gating document. In a cycle
+with the state gate closed, the next-state equations above give back the
+current ``X`` and ``P``, so the gate changes no result.
 
 Timing
 ------
@@ -209,6 +228,10 @@ profile's alpha code comes from configuration registers and settles early.
      - 1,152
      - 1.69 ns
      - 1.27 ns
+
+These figures were taken before the clock gates were added and have not been
+rerun. The gate enables use the zero tests of ``GS`` and ``GH``, not the
+threshold compare, so they stay off the critical path.
 
 Assertions
 ----------
@@ -252,6 +275,10 @@ the unit: ``pfc_xoff_next`` (the combinational ``xoff``), ``pfc_pending`` and
      - an ineligible group has ``xoff`` low
    * - idle timer
      - the timer of a group with ``X`` clear holds its value
+   * - clock gates
+     - every change of ``X``, take, expiry, reload and count finds its gate
+       open, and ``X``, ``P`` and ``R`` change only at an edge whose gate was
+       open (``bv_pwr_checker``, with the update terms formed from the ports)
 
 The checker also covers an XOFF change meeting a take, an expiry during a stall,
 an expiry meeting a take, and a group leaving eligibility while in XOFF.

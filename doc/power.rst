@@ -159,6 +159,67 @@ overflowed do not matter, because the enable then only has extra cycles.
 bv_pwr keeps its own copies of the release lane valids and compare candidates at
 S4 and S5, and of the two-cycle commit delay.
 
+Enables inside the units
+------------------------
+
+bv_pwr forms every enable that follows the traffic of another unit. An enable
+that follows only a unit's own registers, or a short decode of its own inputs,
+is formed inside that unit and ORed there with ``cfg_cg_force`` and with a
+reset term, a flag that is low from reset to the first edge after release.
+bv_csr holds ``cfg_cg_force`` itself, and bv_pfc and bv_stat take it as an
+input. bv_stat passes it to the gates inside its bank, and its other gates
+receive enables from bv_pwr, which already carry both terms.
+
+Enable terms inside bv_csr
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write or read term is the registered decode of the access in its access
+cycle, without ``psel`` and ``penable``. A master that holds the access phase
+longer only adds enabled cycles. The error flags of bv_adm arrive as bare valid
+bits with no index, so their OR counts as a decode of bv_csr's own inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Enable
+   * - captured access and statistics request
+     - an access is captured (idle, ``psel`` and ``stat_init_done`` high), or
+       ``stat_csr_ack`` is high
+   * - shadow register, ``CTRL``, ``IRQ_ENABLE``
+     - a write to its own address is in its access cycle
+   * - active set
+     - a write to ``COMMIT`` with bit 0 set and strobed is in its access cycle
+   * - ``IRQ_STATUS``
+     - a write to it is in its access cycle, or ``adm_hovf_valid_s3``,
+       ``adm_relerr_valid_s3`` or ``adm_malformed_s3`` has a bit set
+   * - error event stage
+     - one of the same flags has a bit set, or the stage holds an event
+   * - error counter
+     - the event stage holds an event for it, or a read of the counter is in
+       its access cycle
+
+Enable terms inside bv_pfc
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Enable
+   * - ``X`` and ``P`` of group ``g``
+     - ``X`` is set, the group is eligible and ``GS`` or ``GH`` is not zero,
+       or ``P`` is set with ``pfc_ready[p]`` high (a take)
+   * - refresh timer of group ``g``
+     - ``X`` is set, and a take or ``R != 0``
+
+An empty group cannot set XOFF, because the set term needs ``GS`` or ``GH``
+above zero, and a group out of XOFF with nothing pending has nothing to clear.
+A non-empty eligible group can reach its threshold in any cycle, because ``F``
+moves with the traffic of every other group, so its state gate stays open for
+as long as it holds cells. A timer at zero that waits for its take is not
+clocked.
+
 Enable terms inside bv_stat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -173,20 +234,40 @@ terms from its own registers to the enables it receives.
    * - accumulator ``e``
      - ``pwr_stat_acc_en[e]``, or the flush pointer is at ``e`` and the
        accumulator requests a flush
-   * - bank and its control
+   * - bank control
      - ``pwr_stat_bank_en``, the reset sweep, the entry under the flush pointer
        requests a flush, or a write-back, forward or acknowledge is pending
 
 The flush term of the bank gate is the same pointer select that issues the
 flush, so it comes from registers only.
 
+Enable terms inside bv_ram_1r1w
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An array of at most 4,096 bits is built from flops. Each word sits behind its
+own gate, so a write clocks only the word it lands on. A larger array is left
+to the synthesis flow as a RAM macro, and only its read register is gated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Enable
+   * - word ``w`` (flop build only)
+     - ``gate_force``, or ``wr_en`` with ``wr_addr = w``
+   * - read register
+     - ``gate_force``, or ``rd_en``
+
+bv_stat drives ``gate_force`` from ``cfg_cg_force``, and ``wr_en`` and
+``wr_addr`` from the valid and index registers of its write-back stage, which
+also walk the reset sweep. The words and the read register have no reset, so the
+wrapper needs no reset term.
+
 Gated register groups
 ---------------------
 
 The flop counts come from the elaborated netlist, as described under
-Measurement. The bank array is built from flops up to 4,096 bits and counts as
-part of its group. In the all-maximum build it is a RAM macro and is not
-counted.
+Measurement. A dash marks a group that a build does not have.
 
 .. list-table::
    :header-rows: 1
@@ -231,13 +312,98 @@ counted.
      - ``u_stat.g_entry[e].u_acc_gate``
      - ``NUM_STAT``
      - 7, 7, 10, 11
-   * - bank array, read register and bank control
+   * - bank control
      - ``u_stat.u_bank_gate``
      - 1
-     - 624, 624, 4214, 120
+     - 80, 80, 86, 88
+   * - bank word
+     - ``u_stat.u_bank.g_flops.g_word[w].u_gate``
+     - ``NUM_STAT``, flop build
+     - 32, 32, 32, --
+   * - bank read register
+     - ``u_stat.u_bank.u_rd_gate``
+     - 1
+     - 32, 32, 32, 32
+   * - XOFF state and pending of a group
+     - ``u_pfc.g_port[p].g_prio[i].u_state_gate``
+     - ``NG``
+     - 2, 2, 2, 2
+   * - refresh timer of a group
+     - ``u_pfc.g_port[p].g_prio[i].u_timer_gate``
+     - ``NG``
+     - 16, 16, 16, 16
+   * - captured access and statistics request
+     - ``u_csr.u_access_gate``
+     - 1
+     - 71, 71, 74, 75
+   * - ``CTRL``
+     - ``u_csr.u_ctrl.u_gate``
+     - 1
+     - 1, 1, 1, 1
+   * - ``IRQ_ENABLE``, ``IRQ_STATUS``
+     - ``u_csr.u_irq_enable.u_gate``, ``u_csr.u_irq_status.u_gate``
+     - 2
+     - 3, 3, 3, 3
+   * - error event stage
+     - ``u_csr.u_event.u_gate``
+     - 1
+     - 8, 8, 8, 8
+   * - error counter
+     - ``u_csr.u_hovf_count.u_gate``, ``u_csr.u_relerr_count.u_gate``,
+       ``u_csr.u_malformed_count.u_gate``
+     - 3
+     - 32, 32, 32, 32
+   * - shadow ``SHARED_POOL_SIZE``, ``HDRM_POOL_SIZE``
+     - ``u_csr.u_cfg.u_shared_size.u_gate``, ``u_csr.u_cfg.u_hdrm_size.u_gate``
+     - 2
+     - 6, 13, 15, 17
+   * - shadow ``EWMA_WEIGHT``
+     - ``u_csr.u_cfg.u_ewma_weight.u_gate``
+     - 1
+     - 4, 4, 4, 4
+   * - shadow ``RESERVE``, ``HDRM_LIMIT`` and ``XON_OFFSET`` of a group
+       profile
+     - ``u_csr.u_cfg.g_gprof[j].u_reserve.u_gate``, ``u_hdrm_limit``,
+       ``u_xon_offset``
+     - 24
+     - 6, 13, 15, 17
+   * - shadow ``CTRL`` of a group profile
+     - ``u_csr.u_cfg.g_gprof[j].u_ctrl.u_gate``
+     - 8
+     - 4, 4, 4, 4
+   * - shadow ``RESERVE`` of a queue profile
+     - ``u_csr.u_cfg.g_qprof[j].u_reserve.u_gate``
+     - 8
+     - 6, 13, 15, 17
+   * - shadow ``CTRL`` of a queue profile
+     - ``u_csr.u_cfg.g_qprof[j].u_ctrl.u_gate``
+     - 8
+     - 7, 7, 7, 7
+   * - shadow breakpoint ``K`` of a curve
+     - ``u_csr.u_cfg.g_curve[c].g_k[k].u_k.u_gate``
+     - 20
+     - 6, 13, 15, 17
+   * - shadow ``P`` and ``SLOPE`` of a curve segment
+     - ``u_csr.u_cfg.g_curve[c].g_seg[s].u_p.u_gate``, ``u_slope``
+     - 32
+     - 16 and 12 in every build
+   * - shadow ``GSEL``, ``QSEL`` of a port
+     - ``u_csr.u_cfg.g_port[p].u_gsel.u_gate``, ``u_qsel``
+     - ``2*NP``
+     - 6, 12, 24, 24
+   * - shadow ``PFC_CTRL``, ``PFC_QUANTA``, ``PFC_REFRESH`` of a port
+     - ``u_csr.u_cfg.g_port[p].u_pfc_ctrl.u_gate``, ``u_pfc_quanta``,
+       ``u_pfc_refresh``
+     - ``3*NP``
+     - 1, 16 and 16 in every build
+   * - active set
+     - ``u_csr.u_cfg.u_active_gate``
+     - 1
+     - 954, 1299, 1674, 2106
 
-The builds have 4, 4, 32 and 64 queues and 16, 16, 128 and 256 statistics
-entries.
+The builds have 2, 1, 4 and 8 ports, 4, 4, 32 and 64 groups and queues, and 16,
+16, 128 and 256 statistics entries. The bank of the all-maximum build holds
+8,192 bits and is a RAM macro, which the flop table lists but does not count.
 
 The following registers stay on ``clk``.
 
@@ -251,12 +417,25 @@ The following registers stay on ``clk``.
      - commit delay of the batch copy
      - 2
    * - bv_stat
-     - sweep flag and index, flush pointer
-     - ``1 + 2*STAT_IDX_W``
+     - sweep flag, flush pointer
+     - ``1 + STAT_IDX_W``
+   * - bv_pfc
+     - reset flag
+     - 1
+   * - bv_csr
+     - access state, commit pulse, reset flag
+     - 4
    * - bv_pwr
      - reset flag, commit delay, lane valids and compare candidates at S4 and
        S5
      - 11
+
+The reset flags drive the reset term and cannot sit behind the gates they hold
+open. The flush pointer steps in every cycle without an APB read, and the sweep
+flag opens the bank gate. The access state and the commit pulse of bv_csr form
+the APB response path and are loaded in every access. No register of bv_pfc
+follows the free pool on ``clk``, because the XOFF state and pending bits are
+behind the state gates above.
 
 Verification
 ------------
@@ -309,11 +488,37 @@ of that kind in every cycle from the second edge after reset.
    * - ``u_pwr_bank_checker``
      - bv_stat
      - an issue, a write-back, a forward, an acknowledge or a bank write
+   * - ``u_pwr_word_checker``
+     - bv_stat_checker, flop build of the bank
+     - ``bank_wr_en`` with ``bank_wr_addr = w``, decoded in the checker
+   * - ``u_pwr_read_checker``
+     - bv_stat
+     - ``op_issue``, the read enable of the bank
+   * - ``u_pwr_state_checker``
+     - bv_pfc_checker
+     - ``xoff`` differs from ``X``, a take, or ``X`` with ``R = 1``, formed
+       from the ports
+   * - ``u_pwr_timer_checker``
+     - bv_pfc_checker
+     - ``X`` with a take or ``R != 0``, formed from the ports
+   * - ``u_pwr_reg_checker``
+     - bv_csr_reg, every shadow, control, interrupt and error counter register
+     - ``load``, which includes the APB handshake
+   * - ``u_pwr_access_checker``
+     - bv_csr
+     - a capture or ``stat_csr_ack``
+   * - ``u_pwr_active_checker``
+     - bv_csr_cfg
+     - ``commit_en``, which includes the APB handshake
 
-The bank array itself is not compared, but every bank write is part of the load
-condition. ``dv/power/run.py --compare-force`` runs the same seed with
-``CG_FORCE`` clear and set and requires the same value on every output of
-bv_top in every cycle. Both runs are also checked against the model.
+Every word of the bank in the flop build is compared, and
+``bv_stat_checker`` also asserts that a word changes only at an edge that ends a
+cycle with a bank write to it (``a_word_written``, in both builds of the bank).
+The enable of a word gate and of the read gate is the write or read decode
+itself, so for these the change check carries the weight. ``dv/power/run.py
+--compare-force`` runs the same seed with ``CG_FORCE`` clear and set and
+requires the same value on every output of bv_top in every cycle. Both runs are
+also checked against the model.
 
 Measurement
 -----------
@@ -325,10 +530,12 @@ Flop table
 ``flatten``, ``opt_clean``) and counts the bits of every flip-flop cell. A gate
 is found by the nets of its four ports, and a flop belongs to the gate whose
 ``gclk`` drives its clock. A flop clocked by ``clk_core`` is always on, and a flop
-on any other clock fails the tool. An array of at most 4,096 bits counts as flops
-of the gate in front of its clock, as the synthesis flow builds it from flops.
-A larger array is a RAM macro and is listed but not counted. The table also
-names the net to read for each enable, the widest vector that carries it.
+on any other clock fails the tool. bv_ram_1r1w builds an array of at most 4,096
+bits from one register per word, so the table lists every word under its own
+gate. Any other array of that size counts as flops of the gate in front of its
+clock, as the synthesis flow builds it from flops. A larger array is a RAM macro
+and is listed but not counted. The table also names the net to read for each
+enable, the widest vector that carries it.
 
 .. code-block:: text
 
@@ -365,8 +572,8 @@ alone is added to ``SCOPES`` in ``dv/power/load.py``.
 Results
 ~~~~~~~
 
-Seed 1, load 0.1 on every request lane, 20,000 measured cycles. The ``bv_top``
-row includes every unit, and only bv_ecn and bv_stat are gated.
+Seed 1, load 0.1 on every request lane, 20,000 measured cycles, measured with
+``dv/power/run.py --compare-force``. The ``bv_top`` row includes every unit.
 
 .. list-table::
    :header-rows: 1
@@ -385,22 +592,34 @@ row includes every unit, and only bv_ecn and bv_stat are gated.
      - 13.42%
    * - all-minimum
      - bv_stat
-     - 745
-     - 2.21%
-     - 4.97%
-     - 88.72%
+     - 741
+     - 1.26%
+     - 4.45%
+     - 22.00%
    * - all-minimum
      - bv_ecn and bv_stat
-     - 2,489
-     - 1.78%
-     - 6.59%
-     - 33.31%
+     - 2,485
+     - 1.49%
+     - 6.12%
+     - 12.60%
+   * - all-minimum
+     - bv_pfc
+     - 73
+     - 4.80%
+     - 9.59%
+     - 31.51%
+   * - all-minimum
+     - bv_csr
+     - 2,784
+     - 0.16%
+     - 0.54%
+     - 2.69%
    * - all-minimum
      - bv_top
-     - 7,770
-     - 68.54%
-     - 70.08%
-     - 78.64%
+     - 7,768
+     - 31.81%
+     - 33.30%
+     - 35.40%
    * - default
      - bv_ecn
      - 2,548
@@ -409,50 +628,43 @@ row includes every unit, and only bv_ecn and bv_stat are gated.
      - 6.67%
    * - default
      - bv_stat
-     - 5,509
-     - 0.57%
-     - 1.00%
-     - 77.31%
+     - 5,502
+     - 0.23%
+     - 0.87%
+     - 2.84%
    * - default
      - bv_ecn and bv_stat
-     - 8,057
-     - 0.67%
-     - 1.68%
-     - 54.41%
+     - 8,050
+     - 0.44%
+     - 1.59%
+     - 3.49%
+   * - default
+     - bv_pfc
+     - 577
+     - 1.54%
+     - 3.64%
+     - 4.33%
+   * - default
+     - bv_csr
+     - 3,537
+     - 0.12%
+     - 0.11%
+     - 2.21%
    * - default
      - bv_top
-     - 16,999
-     - 52.92%
-     - 53.40%
-     - 78.39%
-   * - all-maximum
-     - bv_ecn
-     - 3,564
-     - 0.94%
-     - 4.29%
-     - 6.29%
-   * - all-maximum
-     - bv_stat
-     - 2,953
-     - 0.77%
-     - 2.07%
-     - 6.50%
-   * - all-maximum
-     - bv_ecn and bv_stat
-     - 6,517
-     - 0.86%
-     - 2.93%
-     - 5.77%
-   * - all-maximum
-     - bv_top
-     - 20,214
-     - 68.04%
-     - 68.70%
-     - 69.62%
+     - 16,994
+     - 28.71%
+     - 29.25%
+     - 30.20%
 
-The worst cycle of bv_stat in the all-minimum and default builds is a cycle with
-a bank operation, in which every word of the array is clocked, because
-``bv_ram_1r1w`` has a single clock. The default build had 57 such cycles out of
-20,000, and outside them the worst cycle of bv_ecn and bv_stat together was
-2.31%. In the all-maximum build the array is a RAM macro. The other units have no
-gates yet, so the ``bv_top`` rows count their flops as always on.
+``SCOPES`` in ``dv/power/load.py`` has no scope for bv_pfc or bv_csr alone, so
+these two rows are formed from the per-unit counts of every cycle that the run
+writes next to its result (``gated.csv``) and the flop counts of ``flops.json``,
+with the mean, the 99th percentile and the worst cycle taken as the monitor
+takes them. Both runs gave the same outputs with ``CG_FORCE`` set, in all 22,275
+cycles of the all-minimum run and all 22,451 cycles of the default run.
+
+The ``bv_top`` rows count 2,438 of 7,768 flops (all-minimum) and 4,845 of
+16,994 (default) as always on, nearly all of them in bv_commit and the top level,
+which have no gates yet, so these rows stay above 15%. The all-maximum build has not been measured since the gates of
+bv_csr, bv_pfc and the bank were added.

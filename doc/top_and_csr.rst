@@ -164,6 +164,20 @@ capture edge until the edge at which ``stat_csr_ack`` is high. The access
 completes at that edge with ``stat_csr_data`` as read data. The bound on access
 time (8 cycles) holds when bv_stat answers within 6 cycles of the request.
 
+Clock gates
+~~~~~~~~~~~
+
+Every register that APB writes, and each interrupt and error counter register,
+is a ``bv_csr_reg``, which holds one register of ``WIDTH`` bits behind its own
+``bv_clk_gate`` and takes a gate enable and a separate load condition. The
+enable is the registered decode of the access in its access cycle, and the load
+condition adds the handshake, so a master that holds the access phase only adds
+enabled cycles. The active set sits behind one gate opened by a ``COMMIT``
+write, and the captured access with the statistics request behind one gate
+opened by a capture or an acknowledge. The access state, the commit pulse and a
+reset flag stay on ``clk``. The enable terms and the flop counts are listed in
+the Clock gating document.
+
 Common pieces
 -------------
 
@@ -186,10 +200,11 @@ Common pieces
        because every user keeps credits
    * - ``bv_ram_1r1w``
      - ``WIDTH``, ``DEPTH``
-     - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``,
-       ``rd_data``
+     - ``clk``, ``gate_force``, ``wr_en``, ``wr_addr``, ``wr_data``,
+       ``rd_en``, ``rd_addr``, ``rd_data``
      - ``rd_data`` registered one cycle after ``rd_en``, old data on a read
-       and write of one address
+       and write of one address, one gate per word up to 4,096 bits and a
+       plain array for a RAM macro above, read register gated by ``rd_en``
    * - ``bv_clk_gate``
      -
      - ``clk``, ``en``, ``test_en``, ``gclk``
