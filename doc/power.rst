@@ -324,11 +324,14 @@ Flop table
 ``dv/power/flops.py`` reads the design with Yosys (``read_slang``, ``proc``,
 ``flatten``, ``opt_clean``) and counts the bits of every flip-flop cell. A gate
 is found by the nets of its four ports, and a flop belongs to the gate whose
-``gclk`` drives its clock. A flop clocked by ``clk_core`` is always on, and a flop
-on any other clock fails the tool. An array of at most 4,096 bits counts as flops
-of the gate in front of its clock, as the synthesis flow builds it from flops.
-A larger array is a RAM macro and is listed but not counted. The table also
-names the net to read for each enable, the widest vector that carries it.
+``gclk`` drives its clock. A flop clocked by ``clk_core`` is always on, and a
+flop on any other clock fails the tool. A gate whose ``clk`` is the ``gclk`` of
+another gate is enabled only in a cycle where every enable up its chain is high,
+and a gate on any other clock also fails the tool. An array of at most 4,096
+bits counts as flops of the gate in front of its clock, as the synthesis flow
+builds it from flops. A larger array is a RAM macro and is listed but not
+counted. The table also names the net to read for each enable, the widest vector
+that carries it.
 
 .. code-block:: text
 
@@ -344,29 +347,59 @@ of a scope is its enabled flops over all its flops. The mean over the measured
 cycles, the 99th percentile and the worst cycle are reported. A scope is a list
 of units (instances below bv_top, or bv_top itself for its own registers).
 
-``dv/power/run.py`` builds the table, builds bv_top with every checker of
-``dv/sva`` and runs ``dv/power/load.py``. The run applies a random configuration
-with marking, lossless groups and PFC enabled, keeps every output ready and
-lets each of the four request lanes offer a request with probability 0.1 in
-every cycle. After 2,000 cycles of warm-up it counts 20,000 cycles, with one
-statistics read every 1,000 cycles, and then drains the buffer. The tool fails
-when the mean of bv_ecn, bv_stat or both together is above 15%
-(``--worst-limit`` adds a limit on the worst cycle).
+``dv/power/run.py`` builds the table, takes the Verilator build of the top-level
+tests (``bv_top`` with every checker of ``dv/sva``) and runs ``dv/power/load.py``.
+The run applies a random configuration with marking, lossless groups and PFC
+enabled, keeps every output ready and lets each of the four request lanes offer
+a request with probability 0.1 in every cycle. After 2,000 cycles of warm-up it
+counts 20,000 cycles, with one statistics read every 1,000 cycles, and then
+drains the buffer. Every verdict, response and register read of the run is
+checked against the reference model, and a run with a mismatch writes no
+result.
+
+The tool fails when the mean of the ``bv_top`` scope is above 15%. This scope
+holds every flop of the block, so the flops of a unit without gates count as
+enabled in every cycle. ``--scope`` holds other scopes to the limit instead, and
+``--worst-limit`` adds a limit on the worst cycle. The mean, the 99th percentile
+and the worst cycle of every scope are printed and added to
+``build/pwr/enabled_fraction.json``, one entry per build.
 
 .. code-block:: text
 
    python3 dv/power/run.py --build default --compare-force
 
 A unit that puts its registers behind ``bv_clk_gate`` needs no change to the
-tools. The table picks up every gate, and the ``bv_top`` scope covers every
-unit, with the flops of ungated units counted as always on. A scope for the unit
-alone is added to ``SCOPES`` in ``dv/power/load.py``.
+tools. The table picks up every gate, every unit is reported as a scope of its
+own, and the ``bv_top`` scope covers them all.
+
+The same measurement runs under ``make test`` from ``dv/tests/test_top_power.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Checks
+   * - ``test_enabled_fraction``
+     - default, all-minimum, all-maximum
+     - mean of the ``bv_top`` scope at most 15%
+   * - ``test_cg_force``
+     - default
+     - every output of bv_top equal in every cycle with ``CG_FORCE`` clear and
+       set, both runs matching the model
+
+The gated run of the default build is made once per pytest run and shared by
+both tests. ``test_enabled_fraction`` fails on every build today and is listed
+in ``dv/known_issues.txt``.
 
 Results
 ~~~~~~~
 
-Seed 1, load 0.1 on every request lane, 20,000 measured cycles. The ``bv_top``
-row includes every unit, and only bv_ecn and bv_stat are gated.
+Seed 1, load 0.1 on every request lane, 20,000 measured cycles, measured by
+``test_enabled_fraction`` and ``python3 dv/power/run.py``. The ``bv_top`` row
+includes every unit, and only bv_ecn and bv_stat are gated. The ``bv_top`` mean
+is above the 15% target in every build, and the two runs of the default build
+with ``CG_FORCE`` clear and set gave equal outputs in all 22,451 cycles.
 
 .. list-table::
    :header-rows: 1

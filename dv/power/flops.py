@@ -96,8 +96,13 @@ def build_table(design, params, top="bv_top"):
                                                                          len(item[0])))
         else:
             signal, index = None, int(en_bit == "1")
+        # a gate clocked from another gate's gclk is enabled only when that one is
+        clock = nets[path + ".clk"][0]
+        parent = gates.get(clock)
+        if parent is None and clock != clock_bit:
+            table["other_clocks"].append({"register": path, "flops": 0})
         table["gates"][path] = {"unit": unit_of(path), "flops": 0, "registers": {},
-                                "signal": signal, "bit": index, "fallback": path + ".en"}
+                                "signal": signal, "bit": index, "fallback": path + ".en", "parent": parent}
 
     def add(clock, name, width):
         group = None
@@ -151,7 +156,7 @@ def summary(table):
     for macro in table["macros"]:
         lines.append("RAM macro %s: %d bits, not counted" % (macro["memory"], macro["bits"]))
     for other in table["other_clocks"]:
-        lines.append("flop on an unknown clock: %s (%d)" % (other["register"], other["flops"]))
+        lines.append("on an unknown clock: %s (%d flops)" % (other["register"], other["flops"]))
     return "\n".join(lines)
 
 

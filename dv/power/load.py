@@ -87,7 +87,12 @@ async def offered_load(dut):
         await env.cycles(min(stat_every, end - env.edge))
     monitor.stop()
 
+    # every other unit on its own, so a newly gated unit is reported without a change here
     scopes = dict(SCOPES)
+    named = [units for units in SCOPES.values() if len(units) == 1]
+    for unit in monitor.units:
+        if [unit] not in named:
+            scopes[unit] = [unit]
     scopes["bv_top"] = list(monitor.units)
     result = {
         "load": load,
@@ -104,6 +109,8 @@ async def offered_load(dut):
     await env.cycles(16)
     result["trace"] = digest.hexdigest()
     result["edges"] = env.edge
+
+    # a run with a mismatch writes no result
+    env.finish()
     with open(out, "w") as handle:
         json.dump(result, handle, indent=1)
-    env.finish()

@@ -49,24 +49,42 @@ class EnableMonitor:
         self.always_on = [table["units"][unit]["always_on"] for unit in self.units]
         self.gated = [table["units"][unit]["gated"] for unit in self.units]
         self.constant = [0] * len(self.units)
-        signals = {}
-        for path, gate in sorted(table["gates"].items()):
-            entry = (gate["bit"], unit_index[gate["unit"]], gate["flops"])
+        self.reads = []
+        keys = {}
+        sources = {}
+        for path, gate in table["gates"].items():
             if gate["signal"] is None:
-                if gate["bit"]:
-                    self.constant[entry[1]] += gate["flops"]
+                sources[path] = (None, gate["bit"])
                 continue
             try:
                 handle = resolve(dut, gate["signal"])
-                key = gate["signal"]
+                key, bit = gate["signal"], gate["bit"]
             except AttributeError:
                 handle = resolve(dut, gate["fallback"])
-                key = gate["fallback"]
-                entry = (0,) + entry[1:]
-            if key not in signals:
-                signals[key] = (reader(handle), [])
-            signals[key][1].append(entry)
-        self.signals = list(signals.values())
+                key, bit = gate["fallback"], 0
+            if key not in keys:
+                keys[key] = len(self.reads)
+                self.reads.append(reader(handle))
+            sources[path] = (keys[key], bit)
+
+        # a gate behind another gate needs every enable up its chain
+        entries = {}
+        for path, gate in sorted(table["gates"].items()):
+            needed = [sources[path]]
+            parent = gate.get("parent")
+            while parent is not None:
+                needed.append(sources[parent])
+                parent = table["gates"][parent].get("parent")
+            if any(index is None and not bit for index, bit in needed):
+                continue
+            needed = [(index, bit) for index, bit in needed if index is not None]
+            unit = unit_index[gate["unit"]]
+            if not needed:
+                self.constant[unit] += gate["flops"]
+                continue
+            (index, bit), conditions = needed[0], tuple(needed[1:])
+            entries.setdefault(index, []).append((bit, unit, gate["flops"], conditions))
+        self.entries = sorted(entries.items())
         self.cycles = []
         self.edges = []
         self.active = None
@@ -84,11 +102,14 @@ class EnableMonitor:
 
     def sample(self):
         counts = list(self.constant)
-        for read, entries in self.signals:
-            value = read()
+        values = [read() for read in self.reads]
+        for index, entries in self.entries:
+            value = values[index]
             if value:
-                for bit, unit, flops in entries:
+                for bit, unit, flops, conditions in entries:
                     if (value >> bit) & 1:
+                        if conditions and not all((values[i] >> b) & 1 for i, b in conditions):
+                            continue
                         counts[unit] += flops
         return counts
 
