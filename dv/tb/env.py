@@ -1,5 +1,6 @@
 import logging
 import os
+from functools import partial
 import random
 from collections import deque
 from pathlib import Path
@@ -31,8 +32,7 @@ def reader(handle):
 def writer(handle):
     """Immediate write, the same call cocotb makes when it trusts the simulator's inertial writes."""
     if len(handle) < 32:
-        raw = handle._handle
-        return lambda value: raw.set_signal_val_int(0, value)
+        return partial(handle._handle.set_signal_val_int, 0)
 
     def write(value):
         handle.value = value
@@ -101,6 +101,7 @@ class RequestLane:
         self.source = None
         self.valid_driven = 0
         self.written = None
+        self.values = None
         self.ready_now = 0
         self.accept = None
 
@@ -140,8 +141,16 @@ class RequestLane:
             op = ticket.op
             values = (op.in_port, op.prio, op.out_port, op.queue, op.length, op.tag) if self.kind == "enq" else \
                 (op.in_port, op.prio, op.out_port, op.queue, op.length, op.ect, op.tag)
-            for write, value in zip(self.fields, values):
-                write(value)
+            # only the fields that changed, the others still hold their value
+            last = self.values if self.written is not None else None
+            if last is None:
+                for write, value in zip(self.fields, values):
+                    write(value)
+            else:
+                for write, value, old in zip(self.fields, values, last):
+                    if value != old:
+                        write(value)
+            self.values = values
             self.written = ticket
         if valid != self.valid_driven:
             self.write_valid(valid)
@@ -182,7 +191,8 @@ class OutputLane:
         valid = self.read_valid()
         payload = None
         if valid:
-            payload = tuple(read() for read in self.fields)
+            tag, first, second = self.fields
+            payload = (tag(), first(), second())
         if self.held is not None and payload != self.held:
             self.env.sb.error("%s dropped or changed an untaken output in cycle %d: held %s, now %s"
                               % (self.name, edge, self.held, payload))

@@ -170,6 +170,8 @@ class Scoreboard:
             want_valid, want_classes, want_quanta = model.pfc_presented(port)
             seen_valid = (valid >> port) & 1
             seen_classes = (class_en >> (8 * port)) & 0xFF
+            if seen_valid == want_valid and seen_classes == want_classes and quanta is None:
+                continue
             expected_quanta = 0
             for prio, value in enumerate(want_quanta):
                 expected_quanta |= value << (16 * prio)
