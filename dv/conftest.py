@@ -5,6 +5,24 @@ import pytest
 ROOT = Path(__file__).resolve().parents[1]
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 
+# longest first, and the first four on two different builds, so that two workers do not wait on one build
+FIRST = (
+    "dv/unit/commit/test_commit.py::test_commit[default-full_rate]",
+    "dv/tests/test_top_full_rate.py::test_full_rate",
+    "dv/tests/test_top_ecn.py::test_marking[instantaneous",
+    "dv/tests/test_top_ecn.py::test_marking[ewma",
+    "dv/unit/commit/test_commit.py::test_commit[min-full_rate]",
+    "dv/tests/test_top_power.py::test_cg_force",
+    "dv/tests/test_top_power.py::test_enabled_fraction[default]",
+    "dv/unit/commit/test_commit.py::test_commit[max-mixed_lanes]",
+    "dv/tests/test_top_power.py::test_enabled_fraction[max]",
+    "dv/tests/test_top_random.py::test_random_commits[max",
+    "dv/tests/test_top_pfc.py::test_incast",
+    "dv/tests/test_top_power.py::test_enabled_fraction[min]",
+    "dv/unit/commit/test_commit.py::test_commit[default-mixed_lanes]",
+    "dv/tests/test_top_stat.py::test_statistics",
+)
+
 
 def read_known_issues(path=KNOWN_ISSUES):
     """(node id or prefix, reason) of every line, node ids relative to the repository root."""
@@ -46,6 +64,12 @@ def in_selection(config, node):
 STALE = pytest.StashKey[list]()
 
 
+def pytest_configure(config):
+    # hand out one test at a time, so the order below holds on every worker count
+    if hasattr(config.option, "maxschedchunk") and config.option.maxschedchunk is None:
+        config.option.maxschedchunk = 1
+
+
 # before -k and --deselect, so an entry is matched against everything collected
 @pytest.hookimpl(tryfirst=True)
 def pytest_collection_modifyitems(config, items):
@@ -60,6 +84,14 @@ def pytest_collection_modifyitems(config, items):
         if not matched and in_selection(config, node):
             stale.append(node)
     config.stash[STALE] = stale
+
+    def rank(pair):
+        for index, prefix in enumerate(FIRST):
+            if pair[1].startswith(prefix):
+                return index
+        return len(FIRST)
+
+    items[:] = [item for item, _ in sorted(zip(items, ids), key=rank)]
     # an xdist worker cannot fail the run, so it hands its list to the controller
     if hasattr(config, "workeroutput"):
         config.workeroutput["known_issues_stale"] = stale
