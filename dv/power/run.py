@@ -49,17 +49,18 @@ def build(build_name, out, flist=FLIST, checkers=CHECKERS):
     if include_dir not in includes:
         includes.append(include_dir)
     simulator = cocotb_runner.get_runner("verilator")
-    simulator.build(
-        sources=[runner.waiver_config()] + sources,
-        includes=includes,
-        defines=defines,
-        parameters=runner.BUILDS[build_name],
-        build_args=runner.BUILD_ARGS,
-        hdl_toplevel="bv_top",
-        build_dir=out / "sim",
-        timescale=("1ns", "1ps"),
-        log_file=out / "build.log",
-    )
+    with runner.make_options():
+        simulator.build(
+            sources=[runner.waiver_config()] + sources,
+            includes=includes,
+            defines=defines,
+            parameters=runner.BUILDS[build_name],
+            build_args=runner.BUILD_ARGS,
+            hdl_toplevel="bv_top",
+            build_dir=out / "sim",
+            timescale=("1ns", "1ps"),
+            log_file=out / "build.log",
+        )
     return simulator, out / "sim"
 
 

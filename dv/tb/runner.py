@@ -1,6 +1,7 @@
 import hashlib
 import os
 import shlex
+from contextlib import contextmanager
 from pathlib import Path
 
 from filelock import FileLock
@@ -23,9 +24,26 @@ BUILD_ARGS = [
     "+1364-2005ext+v",
     "+1800-2017ext+sv",
     "-j", "2",
-    # the simulation is bound by Python, and -O1 builds far faster than the default -Os
-    "-CFLAGS", "-O1",
 ]
+
+# The per-cycle code at -O1 and the start-up code at -O0. A -CFLAGS option would
+# also reach the start-up files, which then take more than half of the compile
+# time, so the levels go to make through MAKEFLAGS.
+MAKE_OPTIONS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+
+@contextmanager
+def make_options():
+    """MAKEFLAGS for the make step of a Verilator build, restored afterwards."""
+    saved = os.environ.get("MAKEFLAGS")
+    os.environ["MAKEFLAGS"] = " -- " + MAKE_OPTIONS
+    try:
+        yield
+    finally:
+        if saved is None:
+            del os.environ["MAKEFLAGS"]
+        else:
+            os.environ["MAKEFLAGS"] = saved
 
 
 def read_file_list(path):
@@ -133,7 +151,7 @@ def build(name, waves=False):
     BUILD_ROOT.mkdir(parents=True, exist_ok=True)
     with FileLock(str(BUILD_ROOT / (name + ".lock"))):
         sources, includes, defines = build_sources()
-        stamp = _stamp(sources, includes, defines, dict(parameters, WAVES=int(waves)))
+        stamp = _stamp(sources, includes, defines, dict(parameters, WAVES=int(waves), MAKE=MAKE_OPTIONS))
         stamp_file = build_dir / "build.stamp"
         executable = build_dir / TOPLEVEL
         simulator = cocotb_runner.get_runner("verilator")
@@ -142,18 +160,19 @@ def build(name, waves=False):
                 stamp_file.unlink()
             log_file = build_dir.parent / (name + ".build.log")
             try:
-                simulator.build(
-                    sources=sources,
-                    includes=includes,
-                    defines=defines,
-                    parameters=parameters,
-                    build_args=BUILD_ARGS,
-                    hdl_toplevel=TOPLEVEL,
-                    build_dir=build_dir,
-                    timescale=("1ns", "1ps"),
-                    waves=waves,
-                    log_file=log_file,
-                )
+                with make_options():
+                    simulator.build(
+                        sources=sources,
+                        includes=includes,
+                        defines=defines,
+                        parameters=parameters,
+                        build_args=BUILD_ARGS,
+                        hdl_toplevel=TOPLEVEL,
+                        build_dir=build_dir,
+                        timescale=("1ns", "1ps"),
+                        waves=waves,
+                        log_file=log_file,
+                    )
             except (RuntimeError, SystemExit) as error:
                 raise RuntimeError("build %s failed:\n%s" % (name, _tail(log_file))) from error
             stamp_file.write_text(stamp)
