@@ -503,22 +503,24 @@ async def full_rate(env, cycles=FULL_RATE_CYCLES):
     await env.drain()
 
     started = time.perf_counter()
+    cpu = time.process_time()
     fast = FullRate(env, cycles, config)
     fast.install()
     await env.until(lambda: fast.finished or fast.broken, cycles + WARMUP + TAIL + 100, "the full-rate window")
     wall = time.perf_counter() - started
+    cpu = time.process_time() - cpu
     if fast.broken:
         env.finish()
 
     counts = fast.counts
     accepted = counts["enqueues"] + counts["releases"]
     window = fast.window[1] - fast.window[0] + 1
-    env.log.info("full rate: %d cycles in %.1f s wall (%.0f cycles/s), model and traffic %.1f s, compare %.1f s",
-                 fast.last - fast.start, wall, (fast.last - fast.start) / wall, fast.wall["plan"],
-                 fast.wall["compare"])
+    env.log.info("full rate: %d cycles in %.1f s wall and %.1f s of CPU time (%.0f cycles/s), model and traffic "
+                 "%.1f s, compare %.1f s", fast.last - fast.start, wall, cpu, (fast.last - fast.start) / wall,
+                 fast.wall["plan"], fast.wall["compare"])
     env.log.info("full rate: %s", counts)
     env.log.info("latency: verdict %d..%d, response %d..%d cycles", *(fast.latency["vrd"] + fast.latency["rsp"]))
-    print("full rate: %d cycles of 2 + 2 requests in %.1f s wall; %s" % (window, wall, counts))
+    print("full rate: %d cycles of 2 + 2 requests in %.1f s wall, %.1f s CPU; %s" % (window, wall, cpu, counts))
     env.check(counts["releases"] == 2 * window, "%d releases in a window of %d cycles" % (counts["releases"], window))
     env.check(counts["enqueues"] == 2 * (window + WARMUP),
               "%d enqueues in %d cycles" % (counts["enqueues"], window + WARMUP))
