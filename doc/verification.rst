@@ -216,10 +216,15 @@ folder below the build.
      - 65536
 
 Verilator runs with ``--assert``, ``--x-assign unique`` and
-``--x-initial unique``, and warnings stay fatal. The C++ model is compiled at
-``-O1``. The simulation speed is set by the Python testbench, and ``-O1``
-builds several times faster than the default ``-Os`` and simulated no slower
-in the latency test. Every simulation starts from random register contents
+``--x-initial unique``, and warnings stay fatal. The per-cycle C++ code is
+compiled at ``-O1`` and the code that runs once at start-up (the ``__Slow``
+files) at ``-O0``. The levels are passed to make as ``OPT_FAST``, ``OPT_SLOW``
+and ``OPT_GLOBAL`` through ``MAKEFLAGS``, because a ``-CFLAGS`` option would
+also reach the start-up files. The default build took 480 s of CPU time with
+every file at ``-O1`` and about 220 s this way, and a marking run of 11,000
+cycles took the same CPU time on both within the spread of a shared machine.
+With every file at ``-O0`` the build took 117 s, but the same run was seven
+times slower. Every simulation starts from random register contents
 (``+verilator+rand+reset+2``) with the seed of its test, so a run is
 repeatable.
 
@@ -368,11 +373,55 @@ New tests (PFC incast, marking and statistics) add scenarios in the same form.
 Running
 ~~~~~~~
 
-The tests run under pytest from the repository root.
+The tests run under pytest from the repository root. ``make test`` runs every
+test of ``dv``, the model self-tests and the commit-path unit testbench
+included, with one pytest-xdist worker per core.
 
 .. code-block:: text
 
    python3.11 -m pytest -n 4 dv/tests
+
+A test that fails on a known defect stays in the suite and is listed in
+``dv/known_issues.txt``, one line per test: its node id from the repository
+root (or a prefix of it), then `` | `` and a one-line reason. Every test that
+an entry matches runs as a non-strict expected failure, so it reports XFAIL or
+XPASS and never fails the run. An entry that matches no collected test fails
+the run, unless the command line leaves out the file that the entry names.
+
+The suite hands out one test at a time to the workers, longest first. The first
+four tests need two different Verilator builds, so that two workers start by
+building in parallel instead of one waiting on the other's build lock. The
+suite was timed from an empty ``build`` folder on two cores of a machine that
+other jobs kept busy at a load of 23 to 35 on eight cores.
+
+.. code-block:: text
+
+   taskset -c 0,1 python3 -m pytest -n 2 dv --durations=40
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Tests
+     - Wall time
+     - CPU time
+   * - before the full-rate and power tests, builds with every file at ``-O1``,
+       tests in file order
+     - 104 passed
+     - 70 min 20 s
+     - 62 min 39 s
+   * - with the full-rate and power tests, the start-up C++ at ``-O0``, longest
+       tests first
+     - 106 passed, 3 expected failures
+     - 43 min 54 s
+     - 44 min 55 s
+
+Half of the CPU time, about 23 minutes, is the least wall time that two
+otherwise idle cores can reach. The longest tests of the second run were the
+two marking sweeps (1,062 s and 680 s), the power tests of the all-maximum and
+all-minimum builds, each with its build (847 s and 471 s), and the commit-path
+``full_rate`` run with its build (712 s). A run with eight workers was not made,
+because the machine was not otherwise idle.
 
 ``WAVES=1`` records a VCD trace, ``BV_MAX_ERRORS`` sets how many mismatches
 end a test early (200 by default) and ``BV_PLUSARGS`` adds simulator
@@ -494,6 +543,18 @@ ready on every output.
        misaligned and read-only addresses with nothing changed, W1C, read to
        clear, commit with bit 0 clear, shadow read back
      - register map
+   * - ``test_full_rate``
+     - default
+     - 200,000 cycles with two enqueues and two releases accepted in every
+       cycle and requests colliding on one group and queue, described under
+       Full-rate test
+     - DR14, requests that meet
+   * - ``test_enabled_fraction``, ``test_cg_force``
+     - default, min, max
+     - enabled-flop fraction of the whole block at 10% offered load, and the
+       same outputs with ``CG_FORCE`` set, described in the clock gating
+       document under Measurement
+     - clock gating
 
 Lossless, marking and statistics tests
 --------------------------------------
@@ -812,6 +873,120 @@ Saturation at ``0xFFFFFFFF`` is not tested. A statistic counts at most two
 events per cycle and ``MALFORMED_COUNT`` at most four, so the first saturation
 needs about 10^9 cycles, which is days of simulation at about 2,000 cycles per
 second.
+
+Full-rate test
+--------------
+
+``test_full_rate`` (``dv/tests/test_top_full_rate.py``) holds both enqueue lanes
+and both release lanes valid and every output ready in every cycle of a
+200,000-cycle window on the default build. Every verdict, response and PFC
+output is compared with the reference model.
+
+Configuration
+~~~~~~~~~~~~~
+
+The group profiles alternate between lossy and lossless, and the priorities of
+each port select them in turn, so half of the groups are lossless. Every queue
+profile but one has marking enabled, every second one on the EWMA, and the four
+curves start at 64, 128, 256 and 512 cells. The shared pool holds half of
+``NUM_CELLS`` and the headroom pool one eighth. PFC is enabled on every port
+with a refresh interval of 150 cycles.
+
+Traffic
+~~~~~~~
+
+Each batch takes one of three shapes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Share
+     - Enqueues
+     - Releases
+   * - one counter
+     - 35%
+     - both on one group and one queue
+     - both from the cells that the same group holds in that queue
+   * - same queue
+     - 45%
+     - both on one queue, from different groups
+     - both from one queue
+   * - spread
+     - 20%
+     - any group and queue
+     - any stored cells
+
+Requests go to four hot flows (a group and a queue), of which at least one
+group is lossless and one lossy, and two share their queue. The flows change
+with each phase of 2,000 to 8,000 cycles, and each phase sets a buffer level
+between 2% and 130% of ``NUM_CELLS``.
+
+An admitted packet is stored 6 cycles after its acceptance, once its verdict is
+taken. A release returns the oldest stored cells of a flow, 1 to 3 cells while
+the buffer holds less than the level of the phase and 32 to 63 cells above it,
+across packets of the flow where needed. Both request streams stay full
+whatever share of the enqueues is dropped. The window starts after 32 cycles of
+enqueues alone, which fill the buffer.
+
+Running ahead of the simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test replaces the per-cycle calls of the environment for the window. The
+model runs up to 2,000 edges ahead: the test draws the requests of each edge,
+steps the model, and stores the expected verdicts, responses and PFC outputs.
+In each cycle the testbench writes the request fields that changed and reads
+the request readies, both output lanes of each kind and the PFC valid and class
+enables. The PFC quanta are read only in cycles where a class is enabled. Every
+2,000 cycles the stored outputs are compared with the expected ones. After the
+window the environment takes the clock loop back, releases every stored cell,
+checks that every counter is zero and reads every statistic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Observed
+     - Compared
+   * - request readies
+     - high in every cycle. A planned request that is not accepted ends the
+       test, because nothing after it can be compared.
+   * - verdicts and responses
+     - tag, admit and reason, or tag, mark and error, in request order per
+       lane, at least 5 and 7 cycles after acceptance
+   * - PFC
+     - valid and class enables in every cycle, quanta where a class is enabled
+   * - traffic
+     - two enqueues and two releases accepted in every cycle of the window,
+       every release of stored cells answered without an error, same-queue
+       pairs in more than half of the batches, and at least one admit, drop,
+       mark, lossless enqueue and PFC request
+   * - end of test
+     - every counter zero, conservation, and the reads of every statistic
+       adding up to the model's totals
+
+``BV_FULL_RATE_CYCLES`` overrides the length of the window for a quick run.
+
+.. list-table:: Full-rate test, seed 901
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - batches by shape
+     - 69,850 one counter, 90,194 same queue, 39,988 spread
+   * - enqueues
+     - 400,064, of which 207,737 lossless, 276,476 admitted
+   * - drops
+     - 78,210 ``DROP_THRESH``, 205 ``DROP_POOL``, 45,173 ``DROP_HDRM``
+   * - releases
+     - 400,000, all answered without an error, 16,214 marked
+   * - cycles with a PFC request
+     - 10,492
+   * - latency
+     - every verdict 5 cycles and every response 7 cycles after its request
+   * - window
+     - 181 s of wall time and 116 s of CPU time, with two cores shared by
+       other jobs. The model and the traffic took 45 s of it, the comparison
+       4 s.
 
 Commit-path unit testbench
 --------------------------
