@@ -166,7 +166,8 @@ def main(argv=None):
     parser.add_argument("--flist", default=FLIST)
     parser.add_argument("--checkers", default=CHECKERS, help="folder of the bound checkers")
     parser.add_argument("--seed", type=int, default=DEFAULTS["seed"])
-    parser.add_argument("--load", type=float, default=DEFAULTS["load"], help="request probability of each lane and cycle")
+    parser.add_argument("--load", type=float, default=DEFAULTS["load"],
+                        help="request probability of each lane and cycle")
     parser.add_argument("--cycles", type=int, default=DEFAULTS["cycles"])
     parser.add_argument("--stat-every", type=int, default=DEFAULTS["stat_every"], help="cycles between statistic reads")
     parser.add_argument("--compare-force", action="store_true")
