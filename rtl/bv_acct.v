@@ -5,6 +5,15 @@ module bv_acct #(
 ) (
     clk,
     rst_n,
+    pwr_enq_s1_en,
+    pwr_rel_s1_en,
+    pwr_rel_s2_en,
+    pwr_rel_s3_en,
+    pwr_group_en,
+    pwr_queue_en,
+    pwr_in_total_en,
+    pwr_out_total_en,
+    pwr_pool_en,
     top_enq_valid_s0,
     top_rel_valid_s0,
     adm_enq_grp_s0,
@@ -76,6 +85,16 @@ module bv_acct #(
 
   input wire clk;
   input wire rst_n;
+  // clock enables
+  input wire [1:0] pwr_enq_s1_en;
+  input wire [1:0] pwr_rel_s1_en;
+  input wire [1:0] pwr_rel_s2_en;
+  input wire [1:0] pwr_rel_s3_en;
+  input wire [NUM_GROUPS-1:0] pwr_group_en;
+  input wire [NUM_QUEUES-1:0] pwr_queue_en;
+  input wire [NUM_PORTS-1:0] pwr_in_total_en;
+  input wire [NUM_PORTS-1:0] pwr_out_total_en;
+  input wire pwr_pool_en;
   // lanes and indices
   input wire [1:0] top_enq_valid_s0;
   input wire [1:0] top_rel_valid_s0;
@@ -132,19 +151,19 @@ module bv_acct #(
   output wire [2*CNT_W-1:0] acct_rel_qr_s1;
   output wire [2*CNT_W-1:0] acct_rel_qs_s1;
   // registered counters
-  output reg [NUM_GROUPS*CNT_W-1:0] acct_g_res_use;
-  output reg [NUM_GROUPS*CNT_W-1:0] acct_g_sh_use;
-  output reg [NUM_GROUPS*CNT_W-1:0] acct_g_hr_use;
-  output reg [NUM_QUEUES*CNT_W-1:0] acct_q_res_use;
-  output reg [NUM_QUEUES*CNT_W-1:0] acct_q_sh_use;
-  output reg [NUM_PORTS*CNT_W-1:0] acct_in_total;
-  output reg [NUM_PORTS*CNT_W-1:0] acct_out_total;
+  output wire [NUM_GROUPS*CNT_W-1:0] acct_g_res_use;
+  output wire [NUM_GROUPS*CNT_W-1:0] acct_g_sh_use;
+  output wire [NUM_GROUPS*CNT_W-1:0] acct_g_hr_use;
+  output wire [NUM_QUEUES*CNT_W-1:0] acct_q_res_use;
+  output wire [NUM_QUEUES*CNT_W-1:0] acct_q_sh_use;
+  output wire [NUM_PORTS*CNT_W-1:0] acct_in_total;
+  output wire [NUM_PORTS*CNT_W-1:0] acct_out_total;
   output reg [CNT_W-1:0] acct_in_sh_use;
   output reg [CNT_W-1:0] acct_out_sh_use;
   output reg [CNT_W-1:0] acct_hr_use;
   // release depths
-  output reg [2*CNT_W-1:0] acct_rel_depth_s3;
-  output reg [2*CNT_W-1:0] acct_rel_depth_end_s3;
+  output wire [2*CNT_W-1:0] acct_rel_depth_s3;
+  output wire [2*CNT_W-1:0] acct_rel_depth_end_s3;
 
   function [CNT_W-1:0] widen_len;
     input [LEN_W-1:0] value;
@@ -301,10 +320,19 @@ module bv_acct #(
   wire [NUM_GROUPS*CNT_W-1:0] g_hr_next;
   wire [NUM_QUEUES*CNT_W-1:0] q_res_next;
   wire [NUM_QUEUES*CNT_W-1:0] q_sh_next;
+  wire [NUM_GROUPS-1:0] group_update;
+  wire [NUM_QUEUES-1:0] queue_update;
+  wire [NUM_PORTS-1:0] in_update;
+  wire [NUM_PORTS-1:0] out_update;
 
   generate
     for (idx = 0; idx < NUM_GROUPS; idx = idx + 1) begin : g_group
       localparam [GIDX_W-1:0] GRP = idx;
+
+      wire gclk;
+      reg [CNT_W-1:0] res_use;
+      reg [CNT_W-1:0] sh_use;
+      reg [CNT_W-1:0] hr_use;
 
       wire [3:0] hit = slot_eff & {
         slot_grp[3*GIDX_W+:GIDX_W] == GRP,
@@ -313,25 +341,41 @@ module bv_acct #(
         slot_grp[0+:GIDX_W] == GRP
       };
 
-      assign g_res_next[CNT_W*idx+:CNT_W] = acct_g_res_use[CNT_W*idx+:CNT_W] + pick(hit, gr_total);
-      assign g_sh_next[CNT_W*idx+:CNT_W]  = acct_g_sh_use[CNT_W*idx+:CNT_W] + pick(hit, gs_total);
-      assign g_hr_next[CNT_W*idx+:CNT_W]  = acct_g_hr_use[CNT_W*idx+:CNT_W] + pick(hit, gh_total);
+      assign group_update[idx] = hit != 4'b0000;
+      assign g_res_next[CNT_W*idx+:CNT_W] = res_use + pick(hit, gr_total);
+      assign g_sh_next[CNT_W*idx+:CNT_W] = sh_use + pick(hit, gs_total);
+      assign g_hr_next[CNT_W*idx+:CNT_W] = hr_use + pick(hit, gh_total);
 
-      always @(posedge clk or negedge rst_n) begin
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_group_en[idx]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk or negedge rst_n) begin
         if (!rst_n) begin
-          acct_g_res_use[CNT_W*idx+:CNT_W] <= {CNT_W{1'b0}};
-          acct_g_sh_use[CNT_W*idx+:CNT_W]  <= {CNT_W{1'b0}};
-          acct_g_hr_use[CNT_W*idx+:CNT_W]  <= {CNT_W{1'b0}};
-        end else if (hit != 4'b0000) begin
-          acct_g_res_use[CNT_W*idx+:CNT_W] <= g_res_next[CNT_W*idx+:CNT_W];
-          acct_g_sh_use[CNT_W*idx+:CNT_W]  <= g_sh_next[CNT_W*idx+:CNT_W];
-          acct_g_hr_use[CNT_W*idx+:CNT_W]  <= g_hr_next[CNT_W*idx+:CNT_W];
+          res_use <= {CNT_W{1'b0}};
+          sh_use  <= {CNT_W{1'b0}};
+          hr_use  <= {CNT_W{1'b0}};
+        end else if (group_update[idx]) begin
+          res_use <= g_res_next[CNT_W*idx+:CNT_W];
+          sh_use  <= g_sh_next[CNT_W*idx+:CNT_W];
+          hr_use  <= g_hr_next[CNT_W*idx+:CNT_W];
         end
       end
+
+      assign acct_g_res_use[CNT_W*idx+:CNT_W] = res_use;
+      assign acct_g_sh_use[CNT_W*idx+:CNT_W]  = sh_use;
+      assign acct_g_hr_use[CNT_W*idx+:CNT_W]  = hr_use;
     end
 
     for (idx = 0; idx < NUM_QUEUES; idx = idx + 1) begin : g_queue
       localparam [QIDX_W-1:0] QUE = idx;
+
+      wire gclk;
+      reg [CNT_W-1:0] res_use;
+      reg [CNT_W-1:0] sh_use;
 
       wire [3:0] hit = slot_eff & {
         slot_que[3*QIDX_W+:QIDX_W] == QUE,
@@ -340,22 +384,38 @@ module bv_acct #(
         slot_que[0+:QIDX_W] == QUE
       };
 
-      assign q_res_next[CNT_W*idx+:CNT_W] = acct_q_res_use[CNT_W*idx+:CNT_W] + pick(hit, qr_total);
-      assign q_sh_next[CNT_W*idx+:CNT_W]  = acct_q_sh_use[CNT_W*idx+:CNT_W] + pick(hit, qs_total);
+      assign queue_update[idx] = hit != 4'b0000;
+      assign q_res_next[CNT_W*idx+:CNT_W] = res_use + pick(hit, qr_total);
+      assign q_sh_next[CNT_W*idx+:CNT_W] = sh_use + pick(hit, qs_total);
 
-      always @(posedge clk or negedge rst_n) begin
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_queue_en[idx]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk or negedge rst_n) begin
         if (!rst_n) begin
-          acct_q_res_use[CNT_W*idx+:CNT_W] <= {CNT_W{1'b0}};
-          acct_q_sh_use[CNT_W*idx+:CNT_W]  <= {CNT_W{1'b0}};
-        end else if (hit != 4'b0000) begin
-          acct_q_res_use[CNT_W*idx+:CNT_W] <= q_res_next[CNT_W*idx+:CNT_W];
-          acct_q_sh_use[CNT_W*idx+:CNT_W]  <= q_sh_next[CNT_W*idx+:CNT_W];
+          res_use <= {CNT_W{1'b0}};
+          sh_use  <= {CNT_W{1'b0}};
+        end else if (queue_update[idx]) begin
+          res_use <= q_res_next[CNT_W*idx+:CNT_W];
+          sh_use  <= q_sh_next[CNT_W*idx+:CNT_W];
         end
       end
+
+      assign acct_q_res_use[CNT_W*idx+:CNT_W] = res_use;
+      assign acct_q_sh_use[CNT_W*idx+:CNT_W]  = sh_use;
     end
 
     for (idx = 0; idx < NUM_PORTS; idx = idx + 1) begin : g_port
       localparam [PIDX_W-1:0] PORT = idx;
+
+      wire in_gclk;
+      wire out_gclk;
+      reg [CNT_W-1:0] in_total_q;
+      reg [CNT_W-1:0] out_total_q;
 
       wire [3:0] in_hit = slot_eff & {
         slot_in[3*PIDX_W+:PIDX_W] == PORT,
@@ -370,23 +430,41 @@ module bv_acct #(
         slot_out[0+:PIDX_W] == PORT
       };
 
-      always @(posedge clk or negedge rst_n) begin
+      assign in_update[idx]  = in_hit != 4'b0000;
+      assign out_update[idx] = out_hit != 4'b0000;
+
+      bv_clk_gate u_in_gate (
+          .clk(clk),
+          .en(pwr_in_total_en[idx]),
+          .test_en(1'b0),
+          .gclk(in_gclk)
+      );
+
+      always @(posedge in_gclk or negedge rst_n) begin
         if (!rst_n) begin
-          acct_in_total[CNT_W*idx+:CNT_W] <= {CNT_W{1'b0}};
-        end else if (in_hit != 4'b0000) begin
-          acct_in_total[CNT_W*idx+:CNT_W] <= acct_in_total[CNT_W*idx+:CNT_W] +
-              pick(in_hit, in_total);
+          in_total_q <= {CNT_W{1'b0}};
+        end else if (in_update[idx]) begin
+          in_total_q <= in_total_q + pick(in_hit, in_total);
         end
       end
 
-      always @(posedge clk or negedge rst_n) begin
+      bv_clk_gate u_out_gate (
+          .clk(clk),
+          .en(pwr_out_total_en[idx]),
+          .test_en(1'b0),
+          .gclk(out_gclk)
+      );
+
+      always @(posedge out_gclk or negedge rst_n) begin
         if (!rst_n) begin
-          acct_out_total[CNT_W*idx+:CNT_W] <= {CNT_W{1'b0}};
-        end else if (out_hit != 4'b0000) begin
-          acct_out_total[CNT_W*idx+:CNT_W] <= acct_out_total[CNT_W*idx+:CNT_W] +
-              pick(out_hit, out_total);
+          out_total_q <= {CNT_W{1'b0}};
+        end else if (out_update[idx]) begin
+          out_total_q <= out_total_q + pick(out_hit, out_total);
         end
       end
+
+      assign acct_in_total[CNT_W*idx+:CNT_W]  = in_total_q;
+      assign acct_out_total[CNT_W*idx+:CNT_W] = out_total_q;
     end
   endgenerate
 
@@ -400,12 +478,23 @@ module bv_acct #(
       acct_hr_use, adm_enq_gh_s3, adm_enq_eff_s3, adm_rel_gh_s3, adm_rel_eff_s3
   );
 
-  always @(posedge clk or negedge rst_n) begin
+  // pools
+  wire pool_update = slot_eff != 4'b0000;
+  wire pool_gclk;
+
+  bv_clk_gate u_pool_gate (
+      .clk(clk),
+      .en(pwr_pool_en),
+      .test_en(1'b0),
+      .gclk(pool_gclk)
+  );
+
+  always @(posedge pool_gclk or negedge rst_n) begin
     if (!rst_n) begin
       acct_in_sh_use  <= {CNT_W{1'b0}};
       acct_out_sh_use <= {CNT_W{1'b0}};
       acct_hr_use     <= {CNT_W{1'b0}};
-    end else if (slot_eff != 4'b0000) begin
+    end else if (pool_update) begin
       acct_in_sh_use  <= in_sh_next;
       acct_out_sh_use <= out_sh_next;
       acct_hr_use     <= hr_next;
@@ -416,16 +505,16 @@ module bv_acct #(
   assign acct_pool_uh_s0 = hr_next;
 
   // s1 prefetch of the merged values, up to batch n - 3
-  reg [2*CNT_W-1:0] enq_gr_s1;
-  reg [2*CNT_W-1:0] enq_gs_s1;
-  reg [2*CNT_W-1:0] enq_gh_s1;
-  reg [2*CNT_W-1:0] enq_qr_s1;
-  reg [2*CNT_W-1:0] enq_qs_s1;
-  reg [2*CNT_W-1:0] rel_gr_s1;
-  reg [2*CNT_W-1:0] rel_gs_s1;
-  reg [2*CNT_W-1:0] rel_gh_s1;
-  reg [2*CNT_W-1:0] rel_qr_s1;
-  reg [2*CNT_W-1:0] rel_qs_s1;
+  wire [2*CNT_W-1:0] enq_gr_s1;
+  wire [2*CNT_W-1:0] enq_gs_s1;
+  wire [2*CNT_W-1:0] enq_gh_s1;
+  wire [2*CNT_W-1:0] enq_qr_s1;
+  wire [2*CNT_W-1:0] enq_qs_s1;
+  wire [2*CNT_W-1:0] rel_gr_s1;
+  wire [2*CNT_W-1:0] rel_gs_s1;
+  wire [2*CNT_W-1:0] rel_gh_s1;
+  wire [2*CNT_W-1:0] rel_qr_s1;
+  wire [2*CNT_W-1:0] rel_qs_s1;
 
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_prefetch
@@ -434,25 +523,63 @@ module bv_acct #(
       wire [GIDX_W-1:0] rel_grp = adm_rel_grp_s0[GIDX_W*lane+:GIDX_W];
       wire [QIDX_W-1:0] rel_que = adm_rel_que_s0[QIDX_W*lane+:QIDX_W];
 
-      always @(posedge clk) begin
+      wire enq_gclk;
+      wire rel_gclk;
+      reg [CNT_W-1:0] enq_gr;
+      reg [CNT_W-1:0] enq_gs;
+      reg [CNT_W-1:0] enq_gh;
+      reg [CNT_W-1:0] enq_qr;
+      reg [CNT_W-1:0] enq_qs;
+      reg [CNT_W-1:0] rel_gr;
+      reg [CNT_W-1:0] rel_gs;
+      reg [CNT_W-1:0] rel_gh;
+      reg [CNT_W-1:0] rel_qr;
+      reg [CNT_W-1:0] rel_qs;
+
+      bv_clk_gate u_enq_gate (
+          .clk(clk),
+          .en(pwr_enq_s1_en[lane]),
+          .test_en(1'b0),
+          .gclk(enq_gclk)
+      );
+
+      always @(posedge enq_gclk) begin
         if (top_enq_valid_s0[lane]) begin
-          enq_gr_s1[CNT_W*lane+:CNT_W] <= g_res_next[CNT_W*enq_grp+:CNT_W];
-          enq_gs_s1[CNT_W*lane+:CNT_W] <= g_sh_next[CNT_W*enq_grp+:CNT_W];
-          enq_gh_s1[CNT_W*lane+:CNT_W] <= g_hr_next[CNT_W*enq_grp+:CNT_W];
-          enq_qr_s1[CNT_W*lane+:CNT_W] <= q_res_next[CNT_W*enq_que+:CNT_W];
-          enq_qs_s1[CNT_W*lane+:CNT_W] <= q_sh_next[CNT_W*enq_que+:CNT_W];
+          enq_gr <= g_res_next[CNT_W*enq_grp+:CNT_W];
+          enq_gs <= g_sh_next[CNT_W*enq_grp+:CNT_W];
+          enq_gh <= g_hr_next[CNT_W*enq_grp+:CNT_W];
+          enq_qr <= q_res_next[CNT_W*enq_que+:CNT_W];
+          enq_qs <= q_sh_next[CNT_W*enq_que+:CNT_W];
         end
       end
 
-      always @(posedge clk) begin
+      bv_clk_gate u_rel_gate (
+          .clk(clk),
+          .en(pwr_rel_s1_en[lane]),
+          .test_en(1'b0),
+          .gclk(rel_gclk)
+      );
+
+      always @(posedge rel_gclk) begin
         if (top_rel_valid_s0[lane]) begin
-          rel_gr_s1[CNT_W*lane+:CNT_W] <= g_res_next[CNT_W*rel_grp+:CNT_W];
-          rel_gs_s1[CNT_W*lane+:CNT_W] <= g_sh_next[CNT_W*rel_grp+:CNT_W];
-          rel_gh_s1[CNT_W*lane+:CNT_W] <= g_hr_next[CNT_W*rel_grp+:CNT_W];
-          rel_qr_s1[CNT_W*lane+:CNT_W] <= q_res_next[CNT_W*rel_que+:CNT_W];
-          rel_qs_s1[CNT_W*lane+:CNT_W] <= q_sh_next[CNT_W*rel_que+:CNT_W];
+          rel_gr <= g_res_next[CNT_W*rel_grp+:CNT_W];
+          rel_gs <= g_sh_next[CNT_W*rel_grp+:CNT_W];
+          rel_gh <= g_hr_next[CNT_W*rel_grp+:CNT_W];
+          rel_qr <= q_res_next[CNT_W*rel_que+:CNT_W];
+          rel_qs <= q_sh_next[CNT_W*rel_que+:CNT_W];
         end
       end
+
+      assign enq_gr_s1[CNT_W*lane+:CNT_W] = enq_gr;
+      assign enq_gs_s1[CNT_W*lane+:CNT_W] = enq_gs;
+      assign enq_gh_s1[CNT_W*lane+:CNT_W] = enq_gh;
+      assign enq_qr_s1[CNT_W*lane+:CNT_W] = enq_qr;
+      assign enq_qs_s1[CNT_W*lane+:CNT_W] = enq_qs;
+      assign rel_gr_s1[CNT_W*lane+:CNT_W] = rel_gr;
+      assign rel_gs_s1[CNT_W*lane+:CNT_W] = rel_gs;
+      assign rel_gh_s1[CNT_W*lane+:CNT_W] = rel_gh;
+      assign rel_qr_s1[CNT_W*lane+:CNT_W] = rel_qr;
+      assign rel_qs_s1[CNT_W*lane+:CNT_W] = rel_qs;
     end
   endgenerate
 
@@ -523,16 +650,27 @@ module bv_acct #(
   endgenerate
 
   // s2 release queue depth
-  reg [2*CNT_W-1:0] rel_depth_s2;
+  wire [2*CNT_W-1:0] rel_depth_s2;
 
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_depth2
-      always @(posedge clk) begin
+      wire gclk;
+      reg [CNT_W-1:0] depth;
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_rel_s2_en[lane]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
         if (adm_rel_valid_s1[lane]) begin
-          rel_depth_s2[CNT_W*lane+:CNT_W] <= acct_rel_qr_s1[CNT_W*lane+:CNT_W] +
-              acct_rel_qs_s1[CNT_W*lane+:CNT_W];
+          depth <= acct_rel_qr_s1[CNT_W*lane+:CNT_W] + acct_rel_qs_s1[CNT_W*lane+:CNT_W];
         end
       end
+
+      assign rel_depth_s2[CNT_W*lane+:CNT_W] = depth;
     end
   endgenerate
 
@@ -577,12 +715,26 @@ module bv_acct #(
         endcase
       end
 
-      always @(posedge clk) begin
+      wire gclk;
+      reg [CNT_W-1:0] depth_start_q;
+      reg [CNT_W-1:0] depth_end_q;
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_rel_s3_en[lane]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
         if (adm_rel_valid_s2[lane]) begin
-          acct_rel_depth_s3[CNT_W*lane+:CNT_W] <= start;
-          acct_rel_depth_end_s3[CNT_W*lane+:CNT_W] <= depth_end;
+          depth_start_q <= start;
+          depth_end_q   <= depth_end;
         end
       end
+
+      assign acct_rel_depth_s3[CNT_W*lane+:CNT_W] = depth_start_q;
+      assign acct_rel_depth_end_s3[CNT_W*lane+:CNT_W] = depth_end_q;
     end
   endgenerate
 

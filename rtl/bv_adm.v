@@ -5,6 +5,15 @@ module bv_adm #(
 ) (
     clk,
     rst_n,
+    pwr_enq_s1_en,
+    pwr_rel_s1_en,
+    pwr_enq_s2_en,
+    pwr_rel_s2_en,
+    pwr_enq_s3_en,
+    pwr_rel_s3_en,
+    pwr_batch_s1_en,
+    pwr_batch_s2_en,
+    pwr_batch_s3_en,
     cfg_shared_size,
     cfg_hdrm_size,
     cfg_ewma_weight,
@@ -54,7 +63,9 @@ module bv_adm #(
     adm_enq_que_s1,
     adm_rel_grp_s1,
     adm_rel_que_s1,
+    adm_enq_valid_s1,
     adm_rel_valid_s1,
+    adm_enq_valid_s2,
     adm_enq_que_s2,
     adm_rel_que_s2,
     adm_enq_len_s2,
@@ -110,6 +121,16 @@ module bv_adm #(
 
   input wire clk;
   input wire rst_n;
+  // clock enables
+  input wire [1:0] pwr_enq_s1_en;
+  input wire [1:0] pwr_rel_s1_en;
+  input wire [1:0] pwr_enq_s2_en;
+  input wire [1:0] pwr_rel_s2_en;
+  input wire [1:0] pwr_enq_s3_en;
+  input wire [1:0] pwr_rel_s3_en;
+  input wire pwr_batch_s1_en;
+  input wire pwr_batch_s2_en;
+  input wire pwr_batch_s3_en;
   // active configuration
   input wire [CNT_W-1:0] cfg_shared_size;
   input wire [CNT_W-1:0] cfg_hdrm_size;
@@ -163,7 +184,9 @@ module bv_adm #(
   output wire [2*QIDX_W-1:0] adm_enq_que_s1;
   output wire [2*GIDX_W-1:0] adm_rel_grp_s1;
   output wire [2*QIDX_W-1:0] adm_rel_que_s1;
+  output wire [1:0] adm_enq_valid_s1;
   output wire [1:0] adm_rel_valid_s1;
+  output wire [1:0] adm_enq_valid_s2;
   output wire [2*QIDX_W-1:0] adm_enq_que_s2;
   output wire [2*QIDX_W-1:0] adm_rel_que_s2;
   output wire [2*LEN_W-1:0] adm_enq_len_s2;
@@ -226,6 +249,7 @@ module bv_adm #(
   wire [     2*QIDX_W-1:0] enq_que_s1;
   wire [     2*GIDX_W-1:0] rel_grp_s1;
   wire [     2*QIDX_W-1:0] rel_que_s1;
+  wire [              1:0] enq_valid_s1;
   wire [              1:0] rel_valid_s1;
   wire [              1:0] enq_valid_s2;
   wire [              1:0] rel_valid_s2;
@@ -281,6 +305,12 @@ module bv_adm #(
   ) u_operands (
       .clk(clk),
       .rst_n(rst_n),
+      .pwr_enq_s1_en(pwr_enq_s1_en),
+      .pwr_rel_s1_en(pwr_rel_s1_en),
+      .pwr_enq_s2_en(pwr_enq_s2_en),
+      .pwr_rel_s2_en(pwr_rel_s2_en),
+      .pwr_batch_s1_en(pwr_batch_s1_en),
+      .pwr_batch_s2_en(pwr_batch_s2_en),
       .cfg_shared_size(cfg_shared_size),
       .cfg_hdrm_size(cfg_hdrm_size),
       .cfg_ewma_weight(cfg_ewma_weight),
@@ -336,6 +366,7 @@ module bv_adm #(
       .enq_que_s1(enq_que_s1),
       .rel_grp_s1(rel_grp_s1),
       .rel_que_s1(rel_que_s1),
+      .enq_valid_s1(enq_valid_s1),
       .rel_valid_s1(rel_valid_s1),
       .enq_valid_s2(enq_valid_s2),
       .rel_valid_s2(rel_valid_s2),
@@ -481,35 +512,36 @@ module bv_adm #(
   );
 
   // s3 registers
-  reg [     2*GIDX_W-1:0] enq_grp_s3;
-  reg [     2*QIDX_W-1:0] enq_que_s3;
-  reg [     2*PIDX_W-1:0] enq_in_pidx_s3;
-  reg [     2*PIDX_W-1:0] enq_out_pidx_s3;
-  reg [      2*LEN_W-1:0] enq_len_s3;
-  reg [      2*LEN_W-1:0] enq_gr_s3;
-  reg [      2*LEN_W-1:0] enq_gs_s3;
-  reg [      2*LEN_W-1:0] enq_gh_s3;
-  reg [      2*LEN_W-1:0] enq_qr_s3;
-  reg [      2*LEN_W-1:0] enq_qs_s3;
-  reg [   2*REASON_W-1:0] enq_reason_s3;
-  reg [      2*TAG_W-1:0] enq_tag_s3;
-  reg [     2*GIDX_W-1:0] rel_grp_s3;
-  reg [     2*QIDX_W-1:0] rel_que_s3;
-  reg [     2*PIDX_W-1:0] rel_in_pidx_s3;
-  reg [     2*PIDX_W-1:0] rel_out_pidx_s3;
-  reg [      2*LEN_W-1:0] rel_len_s3;
-  reg [      2*LEN_W-1:0] rel_gr_s3;
-  reg [      2*LEN_W-1:0] rel_gs_s3;
-  reg [      2*LEN_W-1:0] rel_gh_s3;
-  reg [      2*LEN_W-1:0] rel_qr_s3;
-  reg [      2*LEN_W-1:0] rel_qs_s3;
-  reg [              1:0] rel_ect_s3;
-  reg [              1:0] rel_ecn_en_s3;
-  reg [              1:0] rel_ewma_en_s3;
-  reg [     2*RERR_W-1:0] rel_error_s3;
-  reg [2*CURVE_SEL_W-1:0] rel_curve_s3;
-  reg [      2*TAG_W-1:0] rel_tag_s3;
+  wire [     2*GIDX_W-1:0] enq_grp_s3;
+  wire [     2*QIDX_W-1:0] enq_que_s3;
+  wire [     2*PIDX_W-1:0] enq_in_pidx_s3;
+  wire [     2*PIDX_W-1:0] enq_out_pidx_s3;
+  wire [      2*LEN_W-1:0] enq_len_s3;
+  wire [      2*LEN_W-1:0] enq_gr_s3;
+  wire [      2*LEN_W-1:0] enq_gs_s3;
+  wire [      2*LEN_W-1:0] enq_gh_s3;
+  wire [      2*LEN_W-1:0] enq_qr_s3;
+  wire [      2*LEN_W-1:0] enq_qs_s3;
+  wire [   2*REASON_W-1:0] enq_reason_s3;
+  wire [      2*TAG_W-1:0] enq_tag_s3;
+  wire [     2*GIDX_W-1:0] rel_grp_s3;
+  wire [     2*QIDX_W-1:0] rel_que_s3;
+  wire [     2*PIDX_W-1:0] rel_in_pidx_s3;
+  wire [     2*PIDX_W-1:0] rel_out_pidx_s3;
+  wire [      2*LEN_W-1:0] rel_len_s3;
+  wire [      2*LEN_W-1:0] rel_gr_s3;
+  wire [      2*LEN_W-1:0] rel_gs_s3;
+  wire [      2*LEN_W-1:0] rel_gh_s3;
+  wire [      2*LEN_W-1:0] rel_qr_s3;
+  wire [      2*LEN_W-1:0] rel_qs_s3;
+  wire [              1:0] rel_ect_s3;
+  wire [              1:0] rel_ecn_en_s3;
+  wire [              1:0] rel_ewma_en_s3;
+  wire [     2*RERR_W-1:0] rel_error_s3;
+  wire [2*CURVE_SEL_W-1:0] rel_curve_s3;
+  wire [      2*TAG_W-1:0] rel_tag_s3;
 
+  // valids and event flags load in every cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_enq_eff_s3 <= 2'b00;
@@ -536,51 +568,138 @@ module bv_adm #(
   end
 
   generate
-    for (lane = 0; lane < 2; lane = lane + 1) begin : g_stage3
-      always @(posedge clk) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_enq3
+      wire gclk;
+      reg [GIDX_W-1:0] grp_s3;
+      reg [QIDX_W-1:0] que_s3;
+      reg [PIDX_W-1:0] in_pidx_s3;
+      reg [PIDX_W-1:0] out_pidx_s3;
+      reg [LEN_W-1:0] len_s3;
+      reg [LEN_W-1:0] gr_s3;
+      reg [LEN_W-1:0] gs_s3;
+      reg [LEN_W-1:0] gh_s3;
+      reg [LEN_W-1:0] qr_s3;
+      reg [LEN_W-1:0] qs_s3;
+      reg [REASON_W-1:0] reason_s3;
+      reg [TAG_W-1:0] tag_s3;
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_enq_s3_en[lane]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
         if (enq_valid_s2[lane]) begin
-          enq_grp_s3[GIDX_W*lane+:GIDX_W] <= enq_grp_s2[GIDX_W*lane+:GIDX_W];
-          enq_que_s3[QIDX_W*lane+:QIDX_W] <= enq_que_s2[QIDX_W*lane+:QIDX_W];
-          enq_in_pidx_s3[PIDX_W*lane+:PIDX_W] <= enq_in_pidx_s2[PIDX_W*lane+:PIDX_W];
-          enq_out_pidx_s3[PIDX_W*lane+:PIDX_W] <= enq_out_pidx_s2[PIDX_W*lane+:PIDX_W];
-          enq_len_s3[LEN_W*lane+:LEN_W] <= enq_len_s2[LEN_W*lane+:LEN_W];
-          enq_gr_s3[LEN_W*lane+:LEN_W] <= enq_gr_s2[LEN_W*lane+:LEN_W];
-          enq_gs_s3[LEN_W*lane+:LEN_W] <= enq_gs_s2[LEN_W*lane+:LEN_W];
-          enq_gh_s3[LEN_W*lane+:LEN_W] <= enq_gh_s2[LEN_W*lane+:LEN_W];
-          enq_qr_s3[LEN_W*lane+:LEN_W] <= enq_qr_s2[LEN_W*lane+:LEN_W];
-          enq_qs_s3[LEN_W*lane+:LEN_W] <= enq_qs_s2[LEN_W*lane+:LEN_W];
-          enq_reason_s3[REASON_W*lane+:REASON_W] <= enq_malformed_s2[lane] ? RSN_MALFORMED :
+          grp_s3 <= enq_grp_s2[GIDX_W*lane+:GIDX_W];
+          que_s3 <= enq_que_s2[QIDX_W*lane+:QIDX_W];
+          in_pidx_s3 <= enq_in_pidx_s2[PIDX_W*lane+:PIDX_W];
+          out_pidx_s3 <= enq_out_pidx_s2[PIDX_W*lane+:PIDX_W];
+          len_s3 <= enq_len_s2[LEN_W*lane+:LEN_W];
+          gr_s3 <= enq_gr_s2[LEN_W*lane+:LEN_W];
+          gs_s3 <= enq_gs_s2[LEN_W*lane+:LEN_W];
+          gh_s3 <= enq_gh_s2[LEN_W*lane+:LEN_W];
+          qr_s3 <= enq_qr_s2[LEN_W*lane+:LEN_W];
+          qs_s3 <= enq_qs_s2[LEN_W*lane+:LEN_W];
+          reason_s3 <= enq_malformed_s2[lane] ? RSN_MALFORMED :
               enq_reason_s2[REASON_W*lane+:REASON_W];
-          enq_tag_s3[TAG_W*lane+:TAG_W] <= enq_tag_s2[TAG_W*lane+:TAG_W];
+          tag_s3 <= enq_tag_s2[TAG_W*lane+:TAG_W];
         end
       end
 
-      always @(posedge clk) begin
+      assign enq_grp_s3[GIDX_W*lane+:GIDX_W] = grp_s3;
+      assign enq_que_s3[QIDX_W*lane+:QIDX_W] = que_s3;
+      assign enq_in_pidx_s3[PIDX_W*lane+:PIDX_W] = in_pidx_s3;
+      assign enq_out_pidx_s3[PIDX_W*lane+:PIDX_W] = out_pidx_s3;
+      assign enq_len_s3[LEN_W*lane+:LEN_W] = len_s3;
+      assign enq_gr_s3[LEN_W*lane+:LEN_W] = gr_s3;
+      assign enq_gs_s3[LEN_W*lane+:LEN_W] = gs_s3;
+      assign enq_gh_s3[LEN_W*lane+:LEN_W] = gh_s3;
+      assign enq_qr_s3[LEN_W*lane+:LEN_W] = qr_s3;
+      assign enq_qs_s3[LEN_W*lane+:LEN_W] = qs_s3;
+      assign enq_reason_s3[REASON_W*lane+:REASON_W] = reason_s3;
+      assign enq_tag_s3[TAG_W*lane+:TAG_W] = tag_s3;
+    end
+
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_rel3
+      wire gclk;
+      reg [GIDX_W-1:0] grp_s3;
+      reg [QIDX_W-1:0] que_s3;
+      reg [PIDX_W-1:0] in_pidx_s3;
+      reg [PIDX_W-1:0] out_pidx_s3;
+      reg [LEN_W-1:0] len_s3;
+      reg [LEN_W-1:0] gr_s3;
+      reg [LEN_W-1:0] gs_s3;
+      reg [LEN_W-1:0] gh_s3;
+      reg [LEN_W-1:0] qr_s3;
+      reg [LEN_W-1:0] qs_s3;
+      reg ect_s3;
+      reg ecn_en_s3;
+      reg ewma_en_s3;
+      reg [RERR_W-1:0] error_s3;
+      reg [CURVE_SEL_W-1:0] curve_s3;
+      reg [TAG_W-1:0] tag_s3;
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_rel_s3_en[lane]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
         if (rel_valid_s2[lane]) begin
-          rel_grp_s3[GIDX_W*lane+:GIDX_W] <= rel_grp_s2[GIDX_W*lane+:GIDX_W];
-          rel_que_s3[QIDX_W*lane+:QIDX_W] <= rel_que_s2[QIDX_W*lane+:QIDX_W];
-          rel_in_pidx_s3[PIDX_W*lane+:PIDX_W] <= rel_in_pidx_s2[PIDX_W*lane+:PIDX_W];
-          rel_out_pidx_s3[PIDX_W*lane+:PIDX_W] <= rel_out_pidx_s2[PIDX_W*lane+:PIDX_W];
-          rel_len_s3[LEN_W*lane+:LEN_W] <= rel_len_s2[LEN_W*lane+:LEN_W];
-          rel_gr_s3[LEN_W*lane+:LEN_W] <= rel_gr_s2[LEN_W*lane+:LEN_W];
-          rel_gs_s3[LEN_W*lane+:LEN_W] <= rel_gs_s2[LEN_W*lane+:LEN_W];
-          rel_gh_s3[LEN_W*lane+:LEN_W] <= rel_gh_s2[LEN_W*lane+:LEN_W];
-          rel_qr_s3[LEN_W*lane+:LEN_W] <= rel_qr_s2[LEN_W*lane+:LEN_W];
-          rel_qs_s3[LEN_W*lane+:LEN_W] <= rel_qs_s2[LEN_W*lane+:LEN_W];
-          rel_ect_s3[lane] <= rel_ect_s2[lane];
-          rel_ecn_en_s3[lane] <= rel_ecn_en_s2[lane];
-          rel_ewma_en_s3[lane] <= rel_ewma_en_s2[lane];
-          rel_error_s3[RERR_W*lane+:RERR_W] <= rel_malformed_s2[lane] ? RERR_MALFORMED :
+          grp_s3 <= rel_grp_s2[GIDX_W*lane+:GIDX_W];
+          que_s3 <= rel_que_s2[QIDX_W*lane+:QIDX_W];
+          in_pidx_s3 <= rel_in_pidx_s2[PIDX_W*lane+:PIDX_W];
+          out_pidx_s3 <= rel_out_pidx_s2[PIDX_W*lane+:PIDX_W];
+          len_s3 <= rel_len_s2[LEN_W*lane+:LEN_W];
+          gr_s3 <= rel_gr_s2[LEN_W*lane+:LEN_W];
+          gs_s3 <= rel_gs_s2[LEN_W*lane+:LEN_W];
+          gh_s3 <= rel_gh_s2[LEN_W*lane+:LEN_W];
+          qr_s3 <= rel_qr_s2[LEN_W*lane+:LEN_W];
+          qs_s3 <= rel_qs_s2[LEN_W*lane+:LEN_W];
+          ect_s3 <= rel_ect_s2[lane];
+          ecn_en_s3 <= rel_ecn_en_s2[lane];
+          ewma_en_s3 <= rel_ewma_en_s2[lane];
+          error_s3 <= rel_malformed_s2[lane] ? RERR_MALFORMED :
               rel_count_err_s2[lane] ? RERR_COUNT : RERR_NONE;
-          rel_curve_s3[CURVE_SEL_W*lane+:CURVE_SEL_W] <=
-              rel_curve_s2[CURVE_SEL_W*lane+:CURVE_SEL_W];
-          rel_tag_s3[TAG_W*lane+:TAG_W] <= rel_tag_s2[TAG_W*lane+:TAG_W];
+          curve_s3 <= rel_curve_s2[CURVE_SEL_W*lane+:CURVE_SEL_W];
+          tag_s3 <= rel_tag_s2[TAG_W*lane+:TAG_W];
         end
       end
+
+      assign rel_grp_s3[GIDX_W*lane+:GIDX_W] = grp_s3;
+      assign rel_que_s3[QIDX_W*lane+:QIDX_W] = que_s3;
+      assign rel_in_pidx_s3[PIDX_W*lane+:PIDX_W] = in_pidx_s3;
+      assign rel_out_pidx_s3[PIDX_W*lane+:PIDX_W] = out_pidx_s3;
+      assign rel_len_s3[LEN_W*lane+:LEN_W] = len_s3;
+      assign rel_gr_s3[LEN_W*lane+:LEN_W] = gr_s3;
+      assign rel_gs_s3[LEN_W*lane+:LEN_W] = gs_s3;
+      assign rel_gh_s3[LEN_W*lane+:LEN_W] = gh_s3;
+      assign rel_qr_s3[LEN_W*lane+:LEN_W] = qr_s3;
+      assign rel_qs_s3[LEN_W*lane+:LEN_W] = qs_s3;
+      assign rel_ect_s3[lane] = ect_s3;
+      assign rel_ecn_en_s3[lane] = ecn_en_s3;
+      assign rel_ewma_en_s3[lane] = ewma_en_s3;
+      assign rel_error_s3[RERR_W*lane+:RERR_W] = error_s3;
+      assign rel_curve_s3[CURVE_SEL_W*lane+:CURVE_SEL_W] = curve_s3;
+      assign rel_tag_s3[TAG_W*lane+:TAG_W] = tag_s3;
     end
   endgenerate
 
-  always @(posedge clk) begin
+  // ewma weight of the batch
+  wire s3_batch_gclk;
+
+  bv_clk_gate u_s3_batch_gate (
+      .clk(clk),
+      .en(pwr_batch_s3_en),
+      .test_en(1'b0),
+      .gclk(s3_batch_gclk)
+  );
+
+  always @(posedge s3_batch_gclk) begin
     if (rel_valid_s2 != 2'b00) begin
       adm_ewma_weight_s3 <= ewma_weight_s2;
     end
@@ -591,7 +710,9 @@ module bv_adm #(
   assign adm_enq_que_s1 = enq_que_s1;
   assign adm_rel_grp_s1 = rel_grp_s1;
   assign adm_rel_que_s1 = rel_que_s1;
+  assign adm_enq_valid_s1 = enq_valid_s1;
   assign adm_rel_valid_s1 = rel_valid_s1;
+  assign adm_enq_valid_s2 = enq_valid_s2;
   assign adm_enq_que_s2 = enq_que_s2;
   assign adm_rel_que_s2 = rel_que_s2;
   assign adm_enq_len_s2 = enq_len_s2;

@@ -7,6 +7,12 @@ module bv_adm_operands #(
 ) (
     clk,
     rst_n,
+    pwr_enq_s1_en,
+    pwr_rel_s1_en,
+    pwr_enq_s2_en,
+    pwr_rel_s2_en,
+    pwr_batch_s1_en,
+    pwr_batch_s2_en,
     cfg_shared_size,
     cfg_hdrm_size,
     cfg_ewma_weight,
@@ -62,6 +68,7 @@ module bv_adm_operands #(
     enq_que_s1,
     rel_grp_s1,
     rel_que_s1,
+    enq_valid_s1,
     rel_valid_s1,
     enq_valid_s2,
     rel_valid_s2,
@@ -114,6 +121,12 @@ module bv_adm_operands #(
 
   input wire clk;
   input wire rst_n;
+  input wire [1:0] pwr_enq_s1_en;
+  input wire [1:0] pwr_rel_s1_en;
+  input wire [1:0] pwr_enq_s2_en;
+  input wire [1:0] pwr_rel_s2_en;
+  input wire pwr_batch_s1_en;
+  input wire pwr_batch_s2_en;
   input wire [CNT_W-1:0] cfg_shared_size;
   input wire [CNT_W-1:0] cfg_hdrm_size;
   input wire [EWMA_WEIGHT_W-1:0] cfg_ewma_weight;
@@ -165,46 +178,47 @@ module bv_adm_operands #(
   output wire [2*QIDX_W-1:0] adm_enq_que_s0;
   output wire [2*GIDX_W-1:0] adm_rel_grp_s0;
   output wire [2*QIDX_W-1:0] adm_rel_que_s0;
-  output reg [2*GIDX_W-1:0] enq_grp_s1;
-  output reg [2*QIDX_W-1:0] enq_que_s1;
-  output reg [2*GIDX_W-1:0] rel_grp_s1;
-  output reg [2*QIDX_W-1:0] rel_que_s1;
+  output wire [2*GIDX_W-1:0] enq_grp_s1;
+  output wire [2*QIDX_W-1:0] enq_que_s1;
+  output wire [2*GIDX_W-1:0] rel_grp_s1;
+  output wire [2*QIDX_W-1:0] rel_que_s1;
+  output reg [1:0] enq_valid_s1;
   output reg [1:0] rel_valid_s1;
   output reg [1:0] enq_valid_s2;
   output reg [1:0] rel_valid_s2;
-  output reg [1:0] enq_malformed_s2;
-  output reg [2*LEN_W-1:0] enq_len_s2;
-  output reg [2*TAG_W-1:0] enq_tag_s2;
-  output reg [2*GIDX_W-1:0] enq_grp_s2;
-  output reg [2*QIDX_W-1:0] enq_que_s2;
-  output reg [2*PIDX_W-1:0] enq_in_pidx_s2;
-  output reg [2*PIDX_W-1:0] enq_out_pidx_s2;
-  output reg [1:0] enq_lossless_s2;
-  output reg [2*ROOM_W-1:0] enq_room_gr_s2;
-  output reg [2*ROOM_W-1:0] enq_room_gs_s2;
-  output reg [2*ROOM_W-1:0] enq_room_gh_s2;
-  output reg [2*ROOM_W-1:0] enq_room_qr_s2;
-  output reg [2*ROOM_W-1:0] enq_room_qs_s2;
-  output reg [7:0] enq_grp_match_s2;
-  output reg [7:0] enq_que_match_s2;
-  output reg [1:0] rel_malformed_s2;
-  output reg [2*LEN_W-1:0] rel_len_s2;
-  output reg [2*TAG_W-1:0] rel_tag_s2;
-  output reg [1:0] rel_ect_s2;
-  output reg [2*GIDX_W-1:0] rel_grp_s2;
-  output reg [2*QIDX_W-1:0] rel_que_s2;
-  output reg [2*PIDX_W-1:0] rel_in_pidx_s2;
-  output reg [2*PIDX_W-1:0] rel_out_pidx_s2;
-  output reg [1:0] rel_ecn_en_s2;
-  output reg [1:0] rel_ewma_en_s2;
-  output reg [2*CURVE_SEL_W-1:0] rel_curve_s2;
-  output reg [2*ROOM_W-1:0] rel_cnt_gt_s2;
-  output reg [2*ROOM_W-1:0] rel_cnt_gh_s2;
-  output reg [2*ROOM_W-1:0] rel_cnt_gs_s2;
-  output reg [2*ROOM_W-1:0] rel_cnt_qt_s2;
-  output reg [2*ROOM_W-1:0] rel_cnt_qs_s2;
-  output reg [7:0] rel_grp_match_s2;
-  output reg [7:0] rel_que_match_s2;
+  output wire [1:0] enq_malformed_s2;
+  output wire [2*LEN_W-1:0] enq_len_s2;
+  output wire [2*TAG_W-1:0] enq_tag_s2;
+  output wire [2*GIDX_W-1:0] enq_grp_s2;
+  output wire [2*QIDX_W-1:0] enq_que_s2;
+  output wire [2*PIDX_W-1:0] enq_in_pidx_s2;
+  output wire [2*PIDX_W-1:0] enq_out_pidx_s2;
+  output wire [1:0] enq_lossless_s2;
+  output wire [2*ROOM_W-1:0] enq_room_gr_s2;
+  output wire [2*ROOM_W-1:0] enq_room_gs_s2;
+  output wire [2*ROOM_W-1:0] enq_room_gh_s2;
+  output wire [2*ROOM_W-1:0] enq_room_qr_s2;
+  output wire [2*ROOM_W-1:0] enq_room_qs_s2;
+  output wire [7:0] enq_grp_match_s2;
+  output wire [7:0] enq_que_match_s2;
+  output wire [1:0] rel_malformed_s2;
+  output wire [2*LEN_W-1:0] rel_len_s2;
+  output wire [2*TAG_W-1:0] rel_tag_s2;
+  output wire [1:0] rel_ect_s2;
+  output wire [2*GIDX_W-1:0] rel_grp_s2;
+  output wire [2*QIDX_W-1:0] rel_que_s2;
+  output wire [2*PIDX_W-1:0] rel_in_pidx_s2;
+  output wire [2*PIDX_W-1:0] rel_out_pidx_s2;
+  output wire [1:0] rel_ecn_en_s2;
+  output wire [1:0] rel_ewma_en_s2;
+  output wire [2*CURVE_SEL_W-1:0] rel_curve_s2;
+  output wire [2*ROOM_W-1:0] rel_cnt_gt_s2;
+  output wire [2*ROOM_W-1:0] rel_cnt_gh_s2;
+  output wire [2*ROOM_W-1:0] rel_cnt_gs_s2;
+  output wire [2*ROOM_W-1:0] rel_cnt_qt_s2;
+  output wire [2*ROOM_W-1:0] rel_cnt_qs_s2;
+  output wire [7:0] rel_grp_match_s2;
+  output wire [7:0] rel_que_match_s2;
   output reg [ROOM_W-1:0] pool_room_us_s2;
   output reg [ROOM_W-1:0] pool_room_uh_s2;
   output reg enq_same_grp_s2;
@@ -346,27 +360,26 @@ module bv_adm_operands #(
   wire [       BASE_W-1:0] pool_uh_room_s0 = widen(cfg_hdrm_size) - widen(acct_pool_uh_s0);
 
   // s1 registers
-  reg  [              1:0] enq_valid_s1;
-  reg  [              1:0] enq_malformed_s1;
-  reg  [      2*LEN_W-1:0] enq_len_s1;
-  reg  [      2*TAG_W-1:0] enq_tag_s1;
-  reg  [     2*PIDX_W-1:0] enq_in_pidx_s1;
-  reg  [     2*PIDX_W-1:0] enq_out_pidx_s1;
-  reg  [      2*CNT_W-1:0] enq_res_g_s1;
-  reg  [      2*CNT_W-1:0] enq_hdrm_limit_s1;
-  reg  [    2*ALPHA_W-1:0] enq_alpha_g_s1;
-  reg  [              1:0] enq_lossless_s1;
-  reg  [      2*CNT_W-1:0] enq_res_q_s1;
-  reg  [    2*ALPHA_W-1:0] enq_alpha_q_s1;
-  reg  [              1:0] rel_malformed_s1;
-  reg  [      2*LEN_W-1:0] rel_len_s1;
-  reg  [      2*TAG_W-1:0] rel_tag_s1;
-  reg  [              1:0] rel_ect_s1;
-  reg  [     2*PIDX_W-1:0] rel_in_pidx_s1;
-  reg  [     2*PIDX_W-1:0] rel_out_pidx_s1;
-  reg  [              1:0] rel_ecn_en_s1;
-  reg  [              1:0] rel_ewma_en_s1;
-  reg  [2*CURVE_SEL_W-1:0] rel_curve_s1;
+  wire [              1:0] enq_malformed_s1;
+  wire [      2*LEN_W-1:0] enq_len_s1;
+  wire [      2*TAG_W-1:0] enq_tag_s1;
+  wire [     2*PIDX_W-1:0] enq_in_pidx_s1;
+  wire [     2*PIDX_W-1:0] enq_out_pidx_s1;
+  wire [      2*CNT_W-1:0] enq_res_g_s1;
+  wire [      2*CNT_W-1:0] enq_hdrm_limit_s1;
+  wire [    2*ALPHA_W-1:0] enq_alpha_g_s1;
+  wire [              1:0] enq_lossless_s1;
+  wire [      2*CNT_W-1:0] enq_res_q_s1;
+  wire [    2*ALPHA_W-1:0] enq_alpha_q_s1;
+  wire [              1:0] rel_malformed_s1;
+  wire [      2*LEN_W-1:0] rel_len_s1;
+  wire [      2*TAG_W-1:0] rel_tag_s1;
+  wire [              1:0] rel_ect_s1;
+  wire [     2*PIDX_W-1:0] rel_in_pidx_s1;
+  wire [     2*PIDX_W-1:0] rel_out_pidx_s1;
+  wire [              1:0] rel_ecn_en_s1;
+  wire [              1:0] rel_ewma_en_s1;
+  wire [2*CURVE_SEL_W-1:0] rel_curve_s1;
   reg  [       BASE_W-1:0] pool_us_room_s1;
   reg  [       BASE_W-1:0] pool_uh_room_s1;
   reg  [EWMA_WEIGHT_W-1:0] ewma_weight_s1;
@@ -382,52 +395,131 @@ module bv_adm_operands #(
   end
 
   generate
-    for (lane = 0; lane < 2; lane = lane + 1) begin : g_stage1
-      always @(posedge clk) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_enq1
+      wire gclk;
+      reg malformed_s1;
+      reg [LEN_W-1:0] len_s1;
+      reg [TAG_W-1:0] tag_s1;
+      reg [GIDX_W-1:0] grp_s1;
+      reg [QIDX_W-1:0] que_s1;
+      reg [PIDX_W-1:0] in_pidx_s1;
+      reg [PIDX_W-1:0] out_pidx_s1;
+      reg [CNT_W-1:0] res_g_s1;
+      reg [CNT_W-1:0] hdrm_limit_s1;
+      reg [ALPHA_W-1:0] alpha_g_s1;
+      reg lossless_s1;
+      reg [CNT_W-1:0] res_q_s1;
+      reg [ALPHA_W-1:0] alpha_q_s1;
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_enq_s1_en[lane]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
         if (top_enq_valid_s0[lane]) begin
-          enq_malformed_s1[lane] <= enq_malformed_s0[lane];
-          enq_len_s1[LEN_W*lane+:LEN_W] <= top_enq_len_s0[LEN_W*lane+:LEN_W];
-          enq_tag_s1[TAG_W*lane+:TAG_W] <= top_enq_tag_s0[TAG_W*lane+:TAG_W];
-          enq_grp_s1[GIDX_W*lane+:GIDX_W] <= adm_enq_grp_s0[GIDX_W*lane+:GIDX_W];
-          enq_que_s1[QIDX_W*lane+:QIDX_W] <= adm_enq_que_s0[QIDX_W*lane+:QIDX_W];
-          enq_in_pidx_s1[PIDX_W*lane+:PIDX_W] <= enq_in_pidx_s0[PIDX_W*lane+:PIDX_W];
-          enq_out_pidx_s1[PIDX_W*lane+:PIDX_W] <= enq_out_pidx_s0[PIDX_W*lane+:PIDX_W];
-          enq_res_g_s1[CNT_W*lane+:CNT_W] <= enq_res_g_s0[CNT_W*lane+:CNT_W];
-          enq_hdrm_limit_s1[CNT_W*lane+:CNT_W] <= enq_hdrm_limit_s0[CNT_W*lane+:CNT_W];
-          enq_alpha_g_s1[ALPHA_W*lane+:ALPHA_W] <= enq_alpha_g_s0[ALPHA_W*lane+:ALPHA_W];
-          enq_lossless_s1[lane] <= enq_lossless_s0[lane];
-          enq_res_q_s1[CNT_W*lane+:CNT_W] <= enq_res_q_s0[CNT_W*lane+:CNT_W];
-          enq_alpha_q_s1[ALPHA_W*lane+:ALPHA_W] <= enq_alpha_q_s0[ALPHA_W*lane+:ALPHA_W];
+          malformed_s1 <= enq_malformed_s0[lane];
+          len_s1 <= top_enq_len_s0[LEN_W*lane+:LEN_W];
+          tag_s1 <= top_enq_tag_s0[TAG_W*lane+:TAG_W];
+          grp_s1 <= adm_enq_grp_s0[GIDX_W*lane+:GIDX_W];
+          que_s1 <= adm_enq_que_s0[QIDX_W*lane+:QIDX_W];
+          in_pidx_s1 <= enq_in_pidx_s0[PIDX_W*lane+:PIDX_W];
+          out_pidx_s1 <= enq_out_pidx_s0[PIDX_W*lane+:PIDX_W];
+          res_g_s1 <= enq_res_g_s0[CNT_W*lane+:CNT_W];
+          hdrm_limit_s1 <= enq_hdrm_limit_s0[CNT_W*lane+:CNT_W];
+          alpha_g_s1 <= enq_alpha_g_s0[ALPHA_W*lane+:ALPHA_W];
+          lossless_s1 <= enq_lossless_s0[lane];
+          res_q_s1 <= enq_res_q_s0[CNT_W*lane+:CNT_W];
+          alpha_q_s1 <= enq_alpha_q_s0[ALPHA_W*lane+:ALPHA_W];
         end
       end
 
-      always @(posedge clk) begin
+      assign enq_malformed_s1[lane] = malformed_s1;
+      assign enq_len_s1[LEN_W*lane+:LEN_W] = len_s1;
+      assign enq_tag_s1[TAG_W*lane+:TAG_W] = tag_s1;
+      assign enq_grp_s1[GIDX_W*lane+:GIDX_W] = grp_s1;
+      assign enq_que_s1[QIDX_W*lane+:QIDX_W] = que_s1;
+      assign enq_in_pidx_s1[PIDX_W*lane+:PIDX_W] = in_pidx_s1;
+      assign enq_out_pidx_s1[PIDX_W*lane+:PIDX_W] = out_pidx_s1;
+      assign enq_res_g_s1[CNT_W*lane+:CNT_W] = res_g_s1;
+      assign enq_hdrm_limit_s1[CNT_W*lane+:CNT_W] = hdrm_limit_s1;
+      assign enq_alpha_g_s1[ALPHA_W*lane+:ALPHA_W] = alpha_g_s1;
+      assign enq_lossless_s1[lane] = lossless_s1;
+      assign enq_res_q_s1[CNT_W*lane+:CNT_W] = res_q_s1;
+      assign enq_alpha_q_s1[ALPHA_W*lane+:ALPHA_W] = alpha_q_s1;
+    end
+
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_rel1
+      wire gclk;
+      reg malformed_s1;
+      reg [LEN_W-1:0] len_s1;
+      reg [TAG_W-1:0] tag_s1;
+      reg ect_s1;
+      reg [GIDX_W-1:0] grp_s1;
+      reg [QIDX_W-1:0] que_s1;
+      reg [PIDX_W-1:0] in_pidx_s1;
+      reg [PIDX_W-1:0] out_pidx_s1;
+      reg ecn_en_s1;
+      reg ewma_en_s1;
+      reg [CURVE_SEL_W-1:0] curve_s1;
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_rel_s1_en[lane]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
         if (top_rel_valid_s0[lane]) begin
-          rel_malformed_s1[lane] <= rel_malformed_s0[lane];
-          rel_len_s1[LEN_W*lane+:LEN_W] <= top_rel_len_s0[LEN_W*lane+:LEN_W];
-          rel_tag_s1[TAG_W*lane+:TAG_W] <= top_rel_tag_s0[TAG_W*lane+:TAG_W];
-          rel_ect_s1[lane] <= top_rel_ect_s0[lane];
-          rel_grp_s1[GIDX_W*lane+:GIDX_W] <= adm_rel_grp_s0[GIDX_W*lane+:GIDX_W];
-          rel_que_s1[QIDX_W*lane+:QIDX_W] <= adm_rel_que_s0[QIDX_W*lane+:QIDX_W];
-          rel_in_pidx_s1[PIDX_W*lane+:PIDX_W] <= rel_in_pidx_s0[PIDX_W*lane+:PIDX_W];
-          rel_out_pidx_s1[PIDX_W*lane+:PIDX_W] <= rel_out_pidx_s0[PIDX_W*lane+:PIDX_W];
-          rel_ecn_en_s1[lane] <= rel_ecn_en_s0[lane];
-          rel_ewma_en_s1[lane] <= rel_ewma_en_s0[lane];
-          rel_curve_s1[CURVE_SEL_W*lane+:CURVE_SEL_W] <=
-              rel_curve_s0[CURVE_SEL_W*lane+:CURVE_SEL_W];
+          malformed_s1 <= rel_malformed_s0[lane];
+          len_s1 <= top_rel_len_s0[LEN_W*lane+:LEN_W];
+          tag_s1 <= top_rel_tag_s0[TAG_W*lane+:TAG_W];
+          ect_s1 <= top_rel_ect_s0[lane];
+          grp_s1 <= adm_rel_grp_s0[GIDX_W*lane+:GIDX_W];
+          que_s1 <= adm_rel_que_s0[QIDX_W*lane+:QIDX_W];
+          in_pidx_s1 <= rel_in_pidx_s0[PIDX_W*lane+:PIDX_W];
+          out_pidx_s1 <= rel_out_pidx_s0[PIDX_W*lane+:PIDX_W];
+          ecn_en_s1 <= rel_ecn_en_s0[lane];
+          ewma_en_s1 <= rel_ewma_en_s0[lane];
+          curve_s1 <= rel_curve_s0[CURVE_SEL_W*lane+:CURVE_SEL_W];
         end
       end
+
+      assign rel_malformed_s1[lane] = malformed_s1;
+      assign rel_len_s1[LEN_W*lane+:LEN_W] = len_s1;
+      assign rel_tag_s1[TAG_W*lane+:TAG_W] = tag_s1;
+      assign rel_ect_s1[lane] = ect_s1;
+      assign rel_grp_s1[GIDX_W*lane+:GIDX_W] = grp_s1;
+      assign rel_que_s1[QIDX_W*lane+:QIDX_W] = que_s1;
+      assign rel_in_pidx_s1[PIDX_W*lane+:PIDX_W] = in_pidx_s1;
+      assign rel_out_pidx_s1[PIDX_W*lane+:PIDX_W] = out_pidx_s1;
+      assign rel_ecn_en_s1[lane] = ecn_en_s1;
+      assign rel_ewma_en_s1[lane] = ewma_en_s1;
+      assign rel_curve_s1[CURVE_SEL_W*lane+:CURVE_SEL_W] = curve_s1;
     end
   endgenerate
 
-  always @(posedge clk) begin
+  // pool rooms and ewma weight of the batch
+  wire s1_batch_gclk;
+
+  bv_clk_gate u_s1_batch_gate (
+      .clk(clk),
+      .en(pwr_batch_s1_en),
+      .test_en(1'b0),
+      .gclk(s1_batch_gclk)
+  );
+
+  always @(posedge s1_batch_gclk) begin
     if (top_enq_valid_s0 != 2'b00) begin
       pool_us_room_s1 <= pool_us_room_s0;
       pool_uh_room_s1 <= pool_uh_room_s0;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge s1_batch_gclk) begin
     if (top_rel_valid_s0 != 2'b00) begin
       ewma_weight_s1 <= cfg_ewma_weight;
     end
@@ -558,54 +650,151 @@ module bv_adm_operands #(
   end
 
   generate
-    for (lane = 0; lane < 2; lane = lane + 1) begin : g_stage2
-      always @(posedge clk) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_enq2
+      wire gclk;
+      reg malformed_s2;
+      reg [LEN_W-1:0] len_s2;
+      reg [TAG_W-1:0] tag_s2;
+      reg [GIDX_W-1:0] grp_s2;
+      reg [QIDX_W-1:0] que_s2;
+      reg [PIDX_W-1:0] in_pidx_s2;
+      reg [PIDX_W-1:0] out_pidx_s2;
+      reg lossless_s2;
+      reg [ROOM_W-1:0] room_gr_s2;
+      reg [ROOM_W-1:0] room_gs_s2;
+      reg [ROOM_W-1:0] room_gh_s2;
+      reg [ROOM_W-1:0] room_qr_s2;
+      reg [ROOM_W-1:0] room_qs_s2;
+      reg [3:0] grp_match_s2;
+      reg [3:0] que_match_s2;
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_enq_s2_en[lane]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
         if (enq_valid_s1[lane]) begin
-          enq_malformed_s2[lane] <= enq_malformed_s1[lane];
-          enq_len_s2[LEN_W*lane+:LEN_W] <= enq_len_s1[LEN_W*lane+:LEN_W];
-          enq_tag_s2[TAG_W*lane+:TAG_W] <= enq_tag_s1[TAG_W*lane+:TAG_W];
-          enq_grp_s2[GIDX_W*lane+:GIDX_W] <= enq_grp_s1[GIDX_W*lane+:GIDX_W];
-          enq_que_s2[QIDX_W*lane+:QIDX_W] <= enq_que_s1[QIDX_W*lane+:QIDX_W];
-          enq_in_pidx_s2[PIDX_W*lane+:PIDX_W] <= enq_in_pidx_s1[PIDX_W*lane+:PIDX_W];
-          enq_out_pidx_s2[PIDX_W*lane+:PIDX_W] <= enq_out_pidx_s1[PIDX_W*lane+:PIDX_W];
-          enq_lossless_s2[lane] <= enq_lossless_s1[lane];
-          enq_room_gr_s2[ROOM_W*lane+:ROOM_W] <= enq_room_gr_s1[ROOM_W*lane+:ROOM_W];
-          enq_room_gs_s2[ROOM_W*lane+:ROOM_W] <= enq_room_gs_s1[ROOM_W*lane+:ROOM_W];
-          enq_room_gh_s2[ROOM_W*lane+:ROOM_W] <= enq_room_gh_s1[ROOM_W*lane+:ROOM_W];
-          enq_room_qr_s2[ROOM_W*lane+:ROOM_W] <= enq_room_qr_s1[ROOM_W*lane+:ROOM_W];
-          enq_room_qs_s2[ROOM_W*lane+:ROOM_W] <= enq_room_qs_s1[ROOM_W*lane+:ROOM_W];
-          enq_grp_match_s2[4*lane+:4] <= enq_grp_match_s1[4*lane+:4];
-          enq_que_match_s2[4*lane+:4] <= enq_que_match_s1[4*lane+:4];
+          malformed_s2 <= enq_malformed_s1[lane];
+          len_s2 <= enq_len_s1[LEN_W*lane+:LEN_W];
+          tag_s2 <= enq_tag_s1[TAG_W*lane+:TAG_W];
+          grp_s2 <= enq_grp_s1[GIDX_W*lane+:GIDX_W];
+          que_s2 <= enq_que_s1[QIDX_W*lane+:QIDX_W];
+          in_pidx_s2 <= enq_in_pidx_s1[PIDX_W*lane+:PIDX_W];
+          out_pidx_s2 <= enq_out_pidx_s1[PIDX_W*lane+:PIDX_W];
+          lossless_s2 <= enq_lossless_s1[lane];
+          room_gr_s2 <= enq_room_gr_s1[ROOM_W*lane+:ROOM_W];
+          room_gs_s2 <= enq_room_gs_s1[ROOM_W*lane+:ROOM_W];
+          room_gh_s2 <= enq_room_gh_s1[ROOM_W*lane+:ROOM_W];
+          room_qr_s2 <= enq_room_qr_s1[ROOM_W*lane+:ROOM_W];
+          room_qs_s2 <= enq_room_qs_s1[ROOM_W*lane+:ROOM_W];
+          grp_match_s2 <= enq_grp_match_s1[4*lane+:4];
+          que_match_s2 <= enq_que_match_s1[4*lane+:4];
         end
       end
 
-      always @(posedge clk) begin
+      assign enq_malformed_s2[lane] = malformed_s2;
+      assign enq_len_s2[LEN_W*lane+:LEN_W] = len_s2;
+      assign enq_tag_s2[TAG_W*lane+:TAG_W] = tag_s2;
+      assign enq_grp_s2[GIDX_W*lane+:GIDX_W] = grp_s2;
+      assign enq_que_s2[QIDX_W*lane+:QIDX_W] = que_s2;
+      assign enq_in_pidx_s2[PIDX_W*lane+:PIDX_W] = in_pidx_s2;
+      assign enq_out_pidx_s2[PIDX_W*lane+:PIDX_W] = out_pidx_s2;
+      assign enq_lossless_s2[lane] = lossless_s2;
+      assign enq_room_gr_s2[ROOM_W*lane+:ROOM_W] = room_gr_s2;
+      assign enq_room_gs_s2[ROOM_W*lane+:ROOM_W] = room_gs_s2;
+      assign enq_room_gh_s2[ROOM_W*lane+:ROOM_W] = room_gh_s2;
+      assign enq_room_qr_s2[ROOM_W*lane+:ROOM_W] = room_qr_s2;
+      assign enq_room_qs_s2[ROOM_W*lane+:ROOM_W] = room_qs_s2;
+      assign enq_grp_match_s2[4*lane+:4] = grp_match_s2;
+      assign enq_que_match_s2[4*lane+:4] = que_match_s2;
+    end
+
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_rel2
+      wire gclk;
+      reg malformed_s2;
+      reg [LEN_W-1:0] len_s2;
+      reg [TAG_W-1:0] tag_s2;
+      reg ect_s2;
+      reg [GIDX_W-1:0] grp_s2;
+      reg [QIDX_W-1:0] que_s2;
+      reg [PIDX_W-1:0] in_pidx_s2;
+      reg [PIDX_W-1:0] out_pidx_s2;
+      reg ecn_en_s2;
+      reg ewma_en_s2;
+      reg [CURVE_SEL_W-1:0] curve_s2;
+      reg [ROOM_W-1:0] cnt_gt_s2;
+      reg [ROOM_W-1:0] cnt_gh_s2;
+      reg [ROOM_W-1:0] cnt_gs_s2;
+      reg [ROOM_W-1:0] cnt_qt_s2;
+      reg [ROOM_W-1:0] cnt_qs_s2;
+      reg [3:0] grp_match_s2;
+      reg [3:0] que_match_s2;
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(pwr_rel_s2_en[lane]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
         if (rel_valid_s1[lane]) begin
-          rel_malformed_s2[lane] <= rel_malformed_s1[lane];
-          rel_len_s2[LEN_W*lane+:LEN_W] <= rel_len_s1[LEN_W*lane+:LEN_W];
-          rel_tag_s2[TAG_W*lane+:TAG_W] <= rel_tag_s1[TAG_W*lane+:TAG_W];
-          rel_ect_s2[lane] <= rel_ect_s1[lane];
-          rel_grp_s2[GIDX_W*lane+:GIDX_W] <= rel_grp_s1[GIDX_W*lane+:GIDX_W];
-          rel_que_s2[QIDX_W*lane+:QIDX_W] <= rel_que_s1[QIDX_W*lane+:QIDX_W];
-          rel_in_pidx_s2[PIDX_W*lane+:PIDX_W] <= rel_in_pidx_s1[PIDX_W*lane+:PIDX_W];
-          rel_out_pidx_s2[PIDX_W*lane+:PIDX_W] <= rel_out_pidx_s1[PIDX_W*lane+:PIDX_W];
-          rel_ecn_en_s2[lane] <= rel_ecn_en_s1[lane];
-          rel_ewma_en_s2[lane] <= rel_ewma_en_s1[lane];
-          rel_curve_s2[CURVE_SEL_W*lane+:CURVE_SEL_W] <=
-              rel_curve_s1[CURVE_SEL_W*lane+:CURVE_SEL_W];
-          rel_cnt_gt_s2[ROOM_W*lane+:ROOM_W] <= rel_cnt_gt_s1[ROOM_W*lane+:ROOM_W];
-          rel_cnt_gh_s2[ROOM_W*lane+:ROOM_W] <= rel_cnt_gh_s1[ROOM_W*lane+:ROOM_W];
-          rel_cnt_gs_s2[ROOM_W*lane+:ROOM_W] <= rel_cnt_gs_s1[ROOM_W*lane+:ROOM_W];
-          rel_cnt_qt_s2[ROOM_W*lane+:ROOM_W] <= rel_cnt_qt_s1[ROOM_W*lane+:ROOM_W];
-          rel_cnt_qs_s2[ROOM_W*lane+:ROOM_W] <= rel_cnt_qs_s1[ROOM_W*lane+:ROOM_W];
-          rel_grp_match_s2[4*lane+:4] <= rel_grp_match_s1[4*lane+:4];
-          rel_que_match_s2[4*lane+:4] <= rel_que_match_s1[4*lane+:4];
+          malformed_s2 <= rel_malformed_s1[lane];
+          len_s2 <= rel_len_s1[LEN_W*lane+:LEN_W];
+          tag_s2 <= rel_tag_s1[TAG_W*lane+:TAG_W];
+          ect_s2 <= rel_ect_s1[lane];
+          grp_s2 <= rel_grp_s1[GIDX_W*lane+:GIDX_W];
+          que_s2 <= rel_que_s1[QIDX_W*lane+:QIDX_W];
+          in_pidx_s2 <= rel_in_pidx_s1[PIDX_W*lane+:PIDX_W];
+          out_pidx_s2 <= rel_out_pidx_s1[PIDX_W*lane+:PIDX_W];
+          ecn_en_s2 <= rel_ecn_en_s1[lane];
+          ewma_en_s2 <= rel_ewma_en_s1[lane];
+          curve_s2 <= rel_curve_s1[CURVE_SEL_W*lane+:CURVE_SEL_W];
+          cnt_gt_s2 <= rel_cnt_gt_s1[ROOM_W*lane+:ROOM_W];
+          cnt_gh_s2 <= rel_cnt_gh_s1[ROOM_W*lane+:ROOM_W];
+          cnt_gs_s2 <= rel_cnt_gs_s1[ROOM_W*lane+:ROOM_W];
+          cnt_qt_s2 <= rel_cnt_qt_s1[ROOM_W*lane+:ROOM_W];
+          cnt_qs_s2 <= rel_cnt_qs_s1[ROOM_W*lane+:ROOM_W];
+          grp_match_s2 <= rel_grp_match_s1[4*lane+:4];
+          que_match_s2 <= rel_que_match_s1[4*lane+:4];
         end
       end
+
+      assign rel_malformed_s2[lane] = malformed_s2;
+      assign rel_len_s2[LEN_W*lane+:LEN_W] = len_s2;
+      assign rel_tag_s2[TAG_W*lane+:TAG_W] = tag_s2;
+      assign rel_ect_s2[lane] = ect_s2;
+      assign rel_grp_s2[GIDX_W*lane+:GIDX_W] = grp_s2;
+      assign rel_que_s2[QIDX_W*lane+:QIDX_W] = que_s2;
+      assign rel_in_pidx_s2[PIDX_W*lane+:PIDX_W] = in_pidx_s2;
+      assign rel_out_pidx_s2[PIDX_W*lane+:PIDX_W] = out_pidx_s2;
+      assign rel_ecn_en_s2[lane] = ecn_en_s2;
+      assign rel_ewma_en_s2[lane] = ewma_en_s2;
+      assign rel_curve_s2[CURVE_SEL_W*lane+:CURVE_SEL_W] = curve_s2;
+      assign rel_cnt_gt_s2[ROOM_W*lane+:ROOM_W] = cnt_gt_s2;
+      assign rel_cnt_gh_s2[ROOM_W*lane+:ROOM_W] = cnt_gh_s2;
+      assign rel_cnt_gs_s2[ROOM_W*lane+:ROOM_W] = cnt_gs_s2;
+      assign rel_cnt_qt_s2[ROOM_W*lane+:ROOM_W] = cnt_qt_s2;
+      assign rel_cnt_qs_s2[ROOM_W*lane+:ROOM_W] = cnt_qs_s2;
+      assign rel_grp_match_s2[4*lane+:4] = grp_match_s2;
+      assign rel_que_match_s2[4*lane+:4] = que_match_s2;
     end
   endgenerate
 
-  always @(posedge clk) begin
+  // pool rooms, pair terms and ewma weight of the batch
+  wire s2_batch_gclk;
+
+  bv_clk_gate u_s2_batch_gate (
+      .clk(clk),
+      .en(pwr_batch_s2_en),
+      .test_en(1'b0),
+      .gclk(s2_batch_gclk)
+  );
+
+  always @(posedge s2_batch_gclk) begin
     if (enq_valid_s1 != 2'b00) begin
       pool_room_us_s2 <= saturate(pool_us_room_s1_fwd);
       pool_room_uh_s2 <= saturate(pool_uh_room_s1_fwd);
@@ -615,7 +804,7 @@ module bv_adm_operands #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge s2_batch_gclk) begin
     if (rel_valid_s1 != 2'b00) begin
       rel_same_grp_s2 <= rel_same_grp_s1;
       rel_same_que_s2 <= rel_same_que_s1;

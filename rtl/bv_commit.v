@@ -19,6 +19,20 @@ module bv_commit #(
     cfg_qprof_curve,
     cfg_gsel,
     cfg_qsel,
+    pwr_enq_s1_en,
+    pwr_rel_s1_en,
+    pwr_enq_s2_en,
+    pwr_rel_s2_en,
+    pwr_enq_s3_en,
+    pwr_rel_s3_en,
+    pwr_batch_s1_en,
+    pwr_batch_s2_en,
+    pwr_batch_s3_en,
+    pwr_group_en,
+    pwr_queue_en,
+    pwr_in_total_en,
+    pwr_out_total_en,
+    pwr_pool_en,
     top_enq_valid_s0,
     top_enq_in_port_s0,
     top_enq_prio_s0,
@@ -34,6 +48,11 @@ module bv_commit #(
     top_rel_queue_s0,
     top_rel_len_s0,
     top_rel_tag_s0,
+    adm_enq_valid_s1,
+    adm_rel_valid_s1,
+    adm_enq_valid_s2,
+    adm_rel_valid_s2,
+    adm_rel_group_s3,
     adm_vrd_valid_s3,
     adm_vrd_admit_s3,
     adm_vrd_reason_s3,
@@ -86,6 +105,20 @@ module bv_commit #(
   input wire [NUM_QPROF*CURVE_SEL_W-1:0] cfg_qprof_curve;
   input wire [NUM_GROUPS*PROF_SEL_W-1:0] cfg_gsel;
   input wire [NUM_QUEUES*PROF_SEL_W-1:0] cfg_qsel;
+  input wire [1:0] pwr_enq_s1_en;
+  input wire [1:0] pwr_rel_s1_en;
+  input wire [1:0] pwr_enq_s2_en;
+  input wire [1:0] pwr_rel_s2_en;
+  input wire [1:0] pwr_enq_s3_en;
+  input wire [1:0] pwr_rel_s3_en;
+  input wire pwr_batch_s1_en;
+  input wire pwr_batch_s2_en;
+  input wire pwr_batch_s3_en;
+  input wire [NUM_GROUPS-1:0] pwr_group_en;
+  input wire [NUM_QUEUES-1:0] pwr_queue_en;
+  input wire [NUM_PORTS-1:0] pwr_in_total_en;
+  input wire [NUM_PORTS-1:0] pwr_out_total_en;
+  input wire pwr_pool_en;
   input wire [1:0] top_enq_valid_s0;
   input wire [2*PORT_W-1:0] top_enq_in_port_s0;
   input wire [2*PRIO_W-1:0] top_enq_prio_s0;
@@ -101,6 +134,11 @@ module bv_commit #(
   input wire [2*PRIO_W-1:0] top_rel_queue_s0;
   input wire [2*LEN_W-1:0] top_rel_len_s0;
   input wire [2*TAG_W-1:0] top_rel_tag_s0;
+  output wire [1:0] adm_enq_valid_s1;
+  output wire [1:0] adm_rel_valid_s1;
+  output wire [1:0] adm_enq_valid_s2;
+  output wire [1:0] adm_rel_valid_s2;
+  output wire [2*GIDX_W-1:0] adm_rel_group_s3;
   output wire [1:0] adm_vrd_valid_s3;
   output wire [1:0] adm_vrd_admit_s3;
   output wire [2*REASON_W-1:0] adm_vrd_reason_s3;
@@ -142,12 +180,10 @@ module bv_commit #(
   wire [2*QIDX_W-1:0] adm_enq_que_s1;
   wire [2*GIDX_W-1:0] adm_rel_grp_s1;
   wire [2*QIDX_W-1:0] adm_rel_que_s1;
-  wire [1:0] adm_rel_valid_s1;
   wire [2*QIDX_W-1:0] adm_enq_que_s2;
   wire [2*QIDX_W-1:0] adm_rel_que_s2;
   wire [2*LEN_W-1:0] adm_enq_len_s2;
   wire [2*LEN_W-1:0] adm_rel_len_s2;
-  wire [1:0] adm_rel_valid_s2;
   wire [1:0] adm_enq_eff_s2;
   wire [1:0] adm_rel_eff_s2;
   wire [1:0] adm_enq_eff_s3;
@@ -192,6 +228,15 @@ module bv_commit #(
   ) u_adm (
       .clk(clk),
       .rst_n(rst_n),
+      .pwr_enq_s1_en(pwr_enq_s1_en),
+      .pwr_rel_s1_en(pwr_rel_s1_en),
+      .pwr_enq_s2_en(pwr_enq_s2_en),
+      .pwr_rel_s2_en(pwr_rel_s2_en),
+      .pwr_enq_s3_en(pwr_enq_s3_en),
+      .pwr_rel_s3_en(pwr_rel_s3_en),
+      .pwr_batch_s1_en(pwr_batch_s1_en),
+      .pwr_batch_s2_en(pwr_batch_s2_en),
+      .pwr_batch_s3_en(pwr_batch_s3_en),
       .cfg_shared_size(cfg_shared_size),
       .cfg_hdrm_size(cfg_hdrm_size),
       .cfg_ewma_weight(cfg_ewma_weight),
@@ -241,7 +286,9 @@ module bv_commit #(
       .adm_enq_que_s1(adm_enq_que_s1),
       .adm_rel_grp_s1(adm_rel_grp_s1),
       .adm_rel_que_s1(adm_rel_que_s1),
+      .adm_enq_valid_s1(adm_enq_valid_s1),
       .adm_rel_valid_s1(adm_rel_valid_s1),
+      .adm_enq_valid_s2(adm_enq_valid_s2),
       .adm_enq_que_s2(adm_enq_que_s2),
       .adm_rel_que_s2(adm_rel_que_s2),
       .adm_enq_len_s2(adm_enq_len_s2),
@@ -299,6 +346,15 @@ module bv_commit #(
   ) u_acct (
       .clk(clk),
       .rst_n(rst_n),
+      .pwr_enq_s1_en(pwr_enq_s1_en),
+      .pwr_rel_s1_en(pwr_rel_s1_en),
+      .pwr_rel_s2_en(pwr_rel_s2_en),
+      .pwr_rel_s3_en(pwr_rel_s3_en),
+      .pwr_group_en(pwr_group_en),
+      .pwr_queue_en(pwr_queue_en),
+      .pwr_in_total_en(pwr_in_total_en),
+      .pwr_out_total_en(pwr_out_total_en),
+      .pwr_pool_en(pwr_pool_en),
       .top_enq_valid_s0(top_enq_valid_s0),
       .top_rel_valid_s0(top_rel_valid_s0),
       .adm_enq_grp_s0(adm_enq_grp_s0),
@@ -364,5 +420,7 @@ module bv_commit #(
       .acct_rel_depth_s3(acct_rel_depth_s3),
       .acct_rel_depth_end_s3(acct_rel_depth_end_s3)
   );
+
+  assign adm_rel_group_s3 = adm_rel_grp_s3;
 
 endmodule

@@ -5,6 +5,13 @@ module bv_pwr (
     csr_commit,
     csr_stat_req,
     csr_stat_index,
+    top_enq_valid_s0,
+    top_rel_valid_s0,
+    adm_enq_valid_s1,
+    adm_rel_valid_s1,
+    adm_enq_valid_s2,
+    adm_rel_valid_s2,
+    adm_rel_group_s3,
     adm_vrd_valid_s3,
     adm_drop_queue_s3,
     adm_hovf_group_s3,
@@ -24,7 +31,21 @@ module bv_pwr (
     pwr_curve_s5_en,
     pwr_lfsr_en,
     pwr_stat_acc_en,
-    pwr_stat_bank_en
+    pwr_stat_bank_en,
+    pwr_enq_s1_en,
+    pwr_rel_s1_en,
+    pwr_enq_s2_en,
+    pwr_rel_s2_en,
+    pwr_enq_s3_en,
+    pwr_rel_s3_en,
+    pwr_batch_s1_en,
+    pwr_batch_s2_en,
+    pwr_batch_s3_en,
+    pwr_group_en,
+    pwr_queue_en,
+    pwr_in_total_en,
+    pwr_out_total_en,
+    pwr_pool_en
 );
 
   parameter NUM_PORTS = 4;
@@ -46,6 +67,13 @@ module bv_pwr (
   input csr_commit;
   input csr_stat_req;
   input [STAT_IDX_W-1:0] csr_stat_index;
+  input [NUM_LANES-1:0] top_enq_valid_s0;
+  input [NUM_LANES-1:0] top_rel_valid_s0;
+  input [NUM_LANES-1:0] adm_enq_valid_s1;
+  input [NUM_LANES-1:0] adm_rel_valid_s1;
+  input [NUM_LANES-1:0] adm_enq_valid_s2;
+  input [NUM_LANES-1:0] adm_rel_valid_s2;
+  input [NUM_LANES*GIDX_W-1:0] adm_rel_group_s3;
   input [NUM_LANES-1:0] adm_vrd_valid_s3;
   input [NUM_LANES*QIDX_W-1:0] adm_drop_queue_s3;
   input [NUM_LANES*GIDX_W-1:0] adm_hovf_group_s3;
@@ -66,6 +94,20 @@ module bv_pwr (
   output [NUM_LANES-1:0] pwr_lfsr_en;
   output [NUM_STAT-1:0] pwr_stat_acc_en;
   output pwr_stat_bank_en;
+  output [NUM_LANES-1:0] pwr_enq_s1_en;
+  output [NUM_LANES-1:0] pwr_rel_s1_en;
+  output [NUM_LANES-1:0] pwr_enq_s2_en;
+  output [NUM_LANES-1:0] pwr_rel_s2_en;
+  output [NUM_LANES-1:0] pwr_enq_s3_en;
+  output [NUM_LANES-1:0] pwr_rel_s3_en;
+  output pwr_batch_s1_en;
+  output pwr_batch_s2_en;
+  output pwr_batch_s3_en;
+  output [NUM_GROUPS-1:0] pwr_group_en;
+  output [NUM_QUEUES-1:0] pwr_queue_en;
+  output [NUM_PORTS-1:0] pwr_in_total_en;
+  output [NUM_PORTS-1:0] pwr_out_total_en;
+  output pwr_pool_en;
 
   // Every enable is held high through reset. The flops behind the gates clear
   // asynchronously, but simulation sees no reset edge when rst_n is already low
@@ -81,7 +123,7 @@ module bv_pwr (
     end
   end
 
-  assign force_on = cfg_cg_force || !out_of_reset;
+  assign force_on  = cfg_cg_force || !out_of_reset;
 
   // commit delay of the batch curve copy
   reg commit_q1;
@@ -204,5 +246,73 @@ module bv_pwr (
 
   assign pwr_stat_acc_en = {NUM_STAT{force_on}} | stat_event | stat_read_hit;
   assign pwr_stat_bank_en = force_on || csr_stat_req;
+
+  // commit path stages, each by the valid of the stage before it
+  assign pwr_enq_s1_en = {NUM_LANES{force_on}} | top_enq_valid_s0;
+  assign pwr_rel_s1_en = {NUM_LANES{force_on}} | top_rel_valid_s0;
+  assign pwr_enq_s2_en = {NUM_LANES{force_on}} | adm_enq_valid_s1;
+  assign pwr_rel_s2_en = {NUM_LANES{force_on}} | adm_rel_valid_s1;
+  assign pwr_enq_s3_en = {NUM_LANES{force_on}} | adm_enq_valid_s2;
+  assign pwr_rel_s3_en = {NUM_LANES{force_on}} | adm_rel_valid_s2;
+
+  assign pwr_batch_s1_en = force_on || (top_enq_valid_s0 != {NUM_LANES{1'b0}}) ||
+      (top_rel_valid_s0 != {NUM_LANES{1'b0}});
+  assign pwr_batch_s2_en = force_on || (adm_enq_valid_s1 != {NUM_LANES{1'b0}}) ||
+      (adm_rel_valid_s1 != {NUM_LANES{1'b0}});
+  assign pwr_batch_s3_en = force_on || (adm_enq_valid_s2 != {NUM_LANES{1'b0}}) ||
+      (adm_rel_valid_s2 != {NUM_LANES{1'b0}});
+
+  // Every lane of the batch at s3 is a counter update slot. Its group and queue
+  // registers name the counter sets it can change at the next edge, whether or
+  // not the lane turns out effective.
+  wire [2*NUM_LANES-1:0] slot_valid_s3;
+  wire [2*NUM_LANES*GIDX_W-1:0] slot_group_s3;
+  wire [2*NUM_LANES*QIDX_W-1:0] slot_queue_s3;
+
+  assign slot_valid_s3 = {adm_rel_valid_s3, adm_vrd_valid_s3};
+  assign slot_group_s3 = {adm_rel_group_s3, adm_hovf_group_s3};
+  assign slot_queue_s3 = {adm_rel_queue_s3, adm_drop_queue_s3};
+
+  generate
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin : g_group_set
+      localparam [GIDX_W-1:0] GROUP_ID = group;
+
+      wire [2*NUM_LANES-1:0] slot_hit;
+      genvar slot;
+
+      for (slot = 0; slot < 2 * NUM_LANES; slot = slot + 1) begin : g_slot
+        assign slot_hit[slot] = slot_valid_s3[slot] &&
+            (slot_group_s3[slot*GIDX_W+:GIDX_W] == GROUP_ID);
+      end
+
+      assign pwr_group_en[group] = force_on || (slot_hit != {2 * NUM_LANES{1'b0}});
+    end
+
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue_set
+      localparam [QIDX_W-1:0] QUEUE_ID = queue;
+
+      wire [2*NUM_LANES-1:0] slot_hit;
+      genvar slot;
+
+      for (slot = 0; slot < 2 * NUM_LANES; slot = slot + 1) begin : g_slot
+        assign slot_hit[slot] = slot_valid_s3[slot] &&
+            (slot_queue_s3[slot*QIDX_W+:QIDX_W] == QUEUE_ID);
+      end
+
+      assign pwr_queue_en[queue] = force_on || (slot_hit != {2 * NUM_LANES{1'b0}});
+    end
+  endgenerate
+
+  // a port total follows the sets of the port's own groups and queues
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port_total
+      assign pwr_in_total_en[port] = (pwr_group_en[port*NUM_PRIOS+:NUM_PRIOS] != {NUM_PRIOS{1'b0}});
+      assign pwr_out_total_en[port] =
+          (pwr_queue_en[port*NUM_PRIOS+:NUM_PRIOS] != {NUM_PRIOS{1'b0}});
+    end
+  endgenerate
+
+  assign pwr_pool_en = force_on || (slot_valid_s3 != {2 * NUM_LANES{1'b0}});
 
 endmodule

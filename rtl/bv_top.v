@@ -230,6 +230,11 @@ module bv_top (
   wire [NUM_LANES*TAG_W-1:0] top_rel_tag_s0;
 
   // unit outputs
+  wire [NUM_LANES-1:0] adm_enq_valid_s1;
+  wire [NUM_LANES-1:0] adm_rel_valid_s1;
+  wire [NUM_LANES-1:0] adm_enq_valid_s2;
+  wire [NUM_LANES-1:0] adm_rel_valid_s2;
+  wire [NUM_LANES*GIDX_W-1:0] adm_rel_group_s3;
   wire [NUM_LANES-1:0] adm_vrd_valid_s3;
   wire [NUM_LANES-1:0] adm_vrd_admit_s3;
   wire [NUM_LANES*REASON_W-1:0] adm_vrd_reason_s3;
@@ -311,6 +316,20 @@ module bv_top (
   wire [NUM_LANES-1:0] pwr_lfsr_en;
   wire [NUM_STAT-1:0] pwr_stat_acc_en;
   wire pwr_stat_bank_en;
+  wire [NUM_LANES-1:0] pwr_enq_s1_en;
+  wire [NUM_LANES-1:0] pwr_rel_s1_en;
+  wire [NUM_LANES-1:0] pwr_enq_s2_en;
+  wire [NUM_LANES-1:0] pwr_rel_s2_en;
+  wire [NUM_LANES-1:0] pwr_enq_s3_en;
+  wire [NUM_LANES-1:0] pwr_rel_s3_en;
+  wire pwr_batch_s1_en;
+  wire pwr_batch_s2_en;
+  wire pwr_batch_s3_en;
+  wire [NUM_GROUPS-1:0] pwr_group_en;
+  wire [NUM_QUEUES-1:0] pwr_queue_en;
+  wire [NUM_PORTS-1:0] pwr_in_total_en;
+  wire [NUM_PORTS-1:0] pwr_out_total_en;
+  wire pwr_pool_en;
 
   // enqueue lanes
   wire [NUM_LANES-1:0] enq_ready;
@@ -564,6 +583,25 @@ module bv_top (
       .cfg_qprof_curve      (cfg_qprof_curve),
       .cfg_gsel             (cfg_gsel),
       .cfg_qsel             (cfg_qsel),
+      .pwr_enq_s1_en        (pwr_enq_s1_en),
+      .pwr_rel_s1_en        (pwr_rel_s1_en),
+      .pwr_enq_s2_en        (pwr_enq_s2_en),
+      .pwr_rel_s2_en        (pwr_rel_s2_en),
+      .pwr_enq_s3_en        (pwr_enq_s3_en),
+      .pwr_rel_s3_en        (pwr_rel_s3_en),
+      .pwr_batch_s1_en      (pwr_batch_s1_en),
+      .pwr_batch_s2_en      (pwr_batch_s2_en),
+      .pwr_batch_s3_en      (pwr_batch_s3_en),
+      .pwr_group_en         (pwr_group_en),
+      .pwr_queue_en         (pwr_queue_en),
+      .pwr_in_total_en      (pwr_in_total_en),
+      .pwr_out_total_en     (pwr_out_total_en),
+      .pwr_pool_en          (pwr_pool_en),
+      .adm_enq_valid_s1     (adm_enq_valid_s1),
+      .adm_rel_valid_s1     (adm_rel_valid_s1),
+      .adm_enq_valid_s2     (adm_enq_valid_s2),
+      .adm_rel_valid_s2     (adm_rel_valid_s2),
+      .adm_rel_group_s3     (adm_rel_group_s3),
       .adm_vrd_valid_s3     (adm_vrd_valid_s3),
       .adm_vrd_admit_s3     (adm_vrd_admit_s3),
       .adm_vrd_reason_s3    (adm_vrd_reason_s3),
@@ -705,6 +743,13 @@ module bv_top (
       .csr_commit        (csr_commit),
       .csr_stat_req      (csr_stat_req),
       .csr_stat_index    (csr_stat_index),
+      .top_enq_valid_s0  (top_enq_valid_s0),
+      .top_rel_valid_s0  (top_rel_valid_s0),
+      .adm_enq_valid_s1  (adm_enq_valid_s1),
+      .adm_rel_valid_s1  (adm_rel_valid_s1),
+      .adm_enq_valid_s2  (adm_enq_valid_s2),
+      .adm_rel_valid_s2  (adm_rel_valid_s2),
+      .adm_rel_group_s3  (adm_rel_group_s3),
       .adm_vrd_valid_s3  (adm_vrd_valid_s3),
       .adm_drop_queue_s3 (adm_drop_queue_s3),
       .adm_hovf_group_s3 (adm_hovf_group_s3),
@@ -724,7 +769,21 @@ module bv_top (
       .pwr_curve_s5_en   (pwr_curve_s5_en),
       .pwr_lfsr_en       (pwr_lfsr_en),
       .pwr_stat_acc_en   (pwr_stat_acc_en),
-      .pwr_stat_bank_en  (pwr_stat_bank_en)
+      .pwr_stat_bank_en  (pwr_stat_bank_en),
+      .pwr_enq_s1_en     (pwr_enq_s1_en),
+      .pwr_rel_s1_en     (pwr_rel_s1_en),
+      .pwr_enq_s2_en     (pwr_enq_s2_en),
+      .pwr_rel_s2_en     (pwr_rel_s2_en),
+      .pwr_enq_s3_en     (pwr_enq_s3_en),
+      .pwr_rel_s3_en     (pwr_rel_s3_en),
+      .pwr_batch_s1_en   (pwr_batch_s1_en),
+      .pwr_batch_s2_en   (pwr_batch_s2_en),
+      .pwr_batch_s3_en   (pwr_batch_s3_en),
+      .pwr_group_en      (pwr_group_en),
+      .pwr_queue_en      (pwr_queue_en),
+      .pwr_in_total_en   (pwr_in_total_en),
+      .pwr_out_total_en  (pwr_out_total_en),
+      .pwr_pool_en       (pwr_pool_en)
   );
 
   // registers

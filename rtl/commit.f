@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/bv_clk_gate.v
 rtl/bv_adm_dec.v
 rtl/bv_adm_fwd.v
 rtl/bv_adm_grp.v

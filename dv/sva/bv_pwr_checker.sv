@@ -76,7 +76,7 @@ endmodule
 
 // forced enables
 bind bv_pwr bv_pwr_checker #(
-    .GROUPS(NUM_QUEUES + NUM_STAT + 5 * NUM_LANES + 3),
+    .GROUPS(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 11 * NUM_LANES + 7),
     .WIDTH (1)
 ) u_pwr_force_checker (
     .clk(clk),
@@ -91,10 +91,26 @@ bind bv_pwr bv_pwr_checker #(
       pwr_curve_s5_en,
       pwr_lfsr_en,
       pwr_stat_acc_en,
-      pwr_stat_bank_en
+      pwr_stat_bank_en,
+      pwr_enq_s1_en,
+      pwr_rel_s1_en,
+      pwr_enq_s2_en,
+      pwr_rel_s2_en,
+      pwr_enq_s3_en,
+      pwr_rel_s3_en,
+      pwr_batch_s1_en,
+      pwr_batch_s2_en,
+      pwr_batch_s3_en,
+      pwr_group_en,
+      pwr_queue_en,
+      pwr_in_total_en,
+      pwr_out_total_en,
+      pwr_pool_en
     }),
-    .update({(NUM_QUEUES + NUM_STAT + 5 * NUM_LANES + 3) {cfg_cg_force}}),
-    .state({(NUM_QUEUES + NUM_STAT + 5 * NUM_LANES + 3) {1'b0}})
+    .update({(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 11 * NUM_LANES + 7) {
+      cfg_cg_force
+    }}),
+    .state({(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 11 * NUM_LANES + 7) {1'b0}})
 );
 
 // curve copies
@@ -252,4 +268,452 @@ bind bv_stat bv_pwr_checker #(
       data_q,
       u_bank.rd_data
     })
+);
+
+// commit path s1 and s2 of each lane, and the batch registers of both stages
+bind bv_adm_operands bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (2 + LEN_W + TAG_W + GIDX_W + QIDX_W + 2 * PIDX_W + 3 * CNT_W + 2 * ALPHA_W)
+) u_pwr_enq_s1_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_enq_s1_en),
+    .update(top_enq_valid_s0),
+    .state({
+      g_enq1[1].malformed_s1,
+      g_enq1[1].len_s1,
+      g_enq1[1].tag_s1,
+      g_enq1[1].grp_s1,
+      g_enq1[1].que_s1,
+      g_enq1[1].in_pidx_s1,
+      g_enq1[1].out_pidx_s1,
+      g_enq1[1].res_g_s1,
+      g_enq1[1].hdrm_limit_s1,
+      g_enq1[1].alpha_g_s1,
+      g_enq1[1].lossless_s1,
+      g_enq1[1].res_q_s1,
+      g_enq1[1].alpha_q_s1,
+      g_enq1[0].malformed_s1,
+      g_enq1[0].len_s1,
+      g_enq1[0].tag_s1,
+      g_enq1[0].grp_s1,
+      g_enq1[0].que_s1,
+      g_enq1[0].in_pidx_s1,
+      g_enq1[0].out_pidx_s1,
+      g_enq1[0].res_g_s1,
+      g_enq1[0].hdrm_limit_s1,
+      g_enq1[0].alpha_g_s1,
+      g_enq1[0].lossless_s1,
+      g_enq1[0].res_q_s1,
+      g_enq1[0].alpha_q_s1
+    })
+);
+
+bind bv_adm_operands bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (4 + LEN_W + TAG_W + GIDX_W + QIDX_W + 2 * PIDX_W + CURVE_SEL_W)
+) u_pwr_rel_s1_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_rel_s1_en),
+    .update(top_rel_valid_s0),
+    .state({
+      g_rel1[1].malformed_s1,
+      g_rel1[1].len_s1,
+      g_rel1[1].tag_s1,
+      g_rel1[1].ect_s1,
+      g_rel1[1].grp_s1,
+      g_rel1[1].que_s1,
+      g_rel1[1].in_pidx_s1,
+      g_rel1[1].out_pidx_s1,
+      g_rel1[1].ecn_en_s1,
+      g_rel1[1].ewma_en_s1,
+      g_rel1[1].curve_s1,
+      g_rel1[0].malformed_s1,
+      g_rel1[0].len_s1,
+      g_rel1[0].tag_s1,
+      g_rel1[0].ect_s1,
+      g_rel1[0].grp_s1,
+      g_rel1[0].que_s1,
+      g_rel1[0].in_pidx_s1,
+      g_rel1[0].out_pidx_s1,
+      g_rel1[0].ecn_en_s1,
+      g_rel1[0].ewma_en_s1,
+      g_rel1[0].curve_s1
+    })
+);
+
+bind bv_adm_operands bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (2 + LEN_W + TAG_W + GIDX_W + QIDX_W + 2 * PIDX_W + 5 * ROOM_W + 8)
+) u_pwr_enq_s2_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_enq_s2_en),
+    .update(enq_valid_s1),
+    .state({
+      g_enq2[1].malformed_s2,
+      g_enq2[1].len_s2,
+      g_enq2[1].tag_s2,
+      g_enq2[1].grp_s2,
+      g_enq2[1].que_s2,
+      g_enq2[1].in_pidx_s2,
+      g_enq2[1].out_pidx_s2,
+      g_enq2[1].lossless_s2,
+      g_enq2[1].room_gr_s2,
+      g_enq2[1].room_gs_s2,
+      g_enq2[1].room_gh_s2,
+      g_enq2[1].room_qr_s2,
+      g_enq2[1].room_qs_s2,
+      g_enq2[1].grp_match_s2,
+      g_enq2[1].que_match_s2,
+      g_enq2[0].malformed_s2,
+      g_enq2[0].len_s2,
+      g_enq2[0].tag_s2,
+      g_enq2[0].grp_s2,
+      g_enq2[0].que_s2,
+      g_enq2[0].in_pidx_s2,
+      g_enq2[0].out_pidx_s2,
+      g_enq2[0].lossless_s2,
+      g_enq2[0].room_gr_s2,
+      g_enq2[0].room_gs_s2,
+      g_enq2[0].room_gh_s2,
+      g_enq2[0].room_qr_s2,
+      g_enq2[0].room_qs_s2,
+      g_enq2[0].grp_match_s2,
+      g_enq2[0].que_match_s2
+    })
+);
+
+bind bv_adm_operands bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (4 + LEN_W + TAG_W + GIDX_W + QIDX_W + 2 * PIDX_W + CURVE_SEL_W + 5 * ROOM_W + 8)
+) u_pwr_rel_s2_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_rel_s2_en),
+    .update(rel_valid_s1),
+    .state({
+      g_rel2[1].malformed_s2,
+      g_rel2[1].len_s2,
+      g_rel2[1].tag_s2,
+      g_rel2[1].ect_s2,
+      g_rel2[1].grp_s2,
+      g_rel2[1].que_s2,
+      g_rel2[1].in_pidx_s2,
+      g_rel2[1].out_pidx_s2,
+      g_rel2[1].ecn_en_s2,
+      g_rel2[1].ewma_en_s2,
+      g_rel2[1].curve_s2,
+      g_rel2[1].cnt_gt_s2,
+      g_rel2[1].cnt_gh_s2,
+      g_rel2[1].cnt_gs_s2,
+      g_rel2[1].cnt_qt_s2,
+      g_rel2[1].cnt_qs_s2,
+      g_rel2[1].grp_match_s2,
+      g_rel2[1].que_match_s2,
+      g_rel2[0].malformed_s2,
+      g_rel2[0].len_s2,
+      g_rel2[0].tag_s2,
+      g_rel2[0].ect_s2,
+      g_rel2[0].grp_s2,
+      g_rel2[0].que_s2,
+      g_rel2[0].in_pidx_s2,
+      g_rel2[0].out_pidx_s2,
+      g_rel2[0].ecn_en_s2,
+      g_rel2[0].ewma_en_s2,
+      g_rel2[0].curve_s2,
+      g_rel2[0].cnt_gt_s2,
+      g_rel2[0].cnt_gh_s2,
+      g_rel2[0].cnt_gs_s2,
+      g_rel2[0].cnt_qt_s2,
+      g_rel2[0].cnt_qs_s2,
+      g_rel2[0].grp_match_s2,
+      g_rel2[0].que_match_s2
+    })
+);
+
+bind bv_adm_operands bv_pwr_checker #(
+    .GROUPS(1),
+    .WIDTH (2 * BASE_W + EWMA_WEIGHT_W)
+) u_pwr_batch_s1_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_batch_s1_en),
+    .update((top_enq_valid_s0 != 2'b00) || (top_rel_valid_s0 != 2'b00)),
+    .state({pool_us_room_s1, pool_uh_room_s1, ewma_weight_s1})
+);
+
+bind bv_adm_operands bv_pwr_checker #(
+    .GROUPS(1),
+    .WIDTH (2 * ROOM_W + 4 + 2 * PART_W + EWMA_WEIGHT_W)
+) u_pwr_batch_s2_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_batch_s2_en),
+    .update((enq_valid_s1 != 2'b00) || (rel_valid_s1 != 2'b00)),
+    .state({
+      pool_room_us_s2,
+      pool_room_uh_s2,
+      enq_same_grp_s2,
+      enq_same_que_s2,
+      enq_len_pair_s2,
+      rel_same_grp_s2,
+      rel_same_que_s2,
+      rel_len_pair_s2,
+      ewma_weight_s2
+    })
+);
+
+// commit path s3 of each lane and the batch weight
+bind bv_adm bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (GIDX_W + QIDX_W + 2 * PIDX_W + 6 * LEN_W + REASON_W + TAG_W)
+) u_pwr_enq_s3_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_enq_s3_en),
+    .update(enq_valid_s2),
+    .state({
+      g_enq3[1].grp_s3,
+      g_enq3[1].que_s3,
+      g_enq3[1].in_pidx_s3,
+      g_enq3[1].out_pidx_s3,
+      g_enq3[1].len_s3,
+      g_enq3[1].gr_s3,
+      g_enq3[1].gs_s3,
+      g_enq3[1].gh_s3,
+      g_enq3[1].qr_s3,
+      g_enq3[1].qs_s3,
+      g_enq3[1].reason_s3,
+      g_enq3[1].tag_s3,
+      g_enq3[0].grp_s3,
+      g_enq3[0].que_s3,
+      g_enq3[0].in_pidx_s3,
+      g_enq3[0].out_pidx_s3,
+      g_enq3[0].len_s3,
+      g_enq3[0].gr_s3,
+      g_enq3[0].gs_s3,
+      g_enq3[0].gh_s3,
+      g_enq3[0].qr_s3,
+      g_enq3[0].qs_s3,
+      g_enq3[0].reason_s3,
+      g_enq3[0].tag_s3
+    })
+);
+
+bind bv_adm bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (GIDX_W + QIDX_W + 2 * PIDX_W + 6 * LEN_W + 3 + RERR_W + CURVE_SEL_W + TAG_W)
+) u_pwr_rel_s3_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_rel_s3_en),
+    .update(rel_valid_s2),
+    .state({
+      g_rel3[1].grp_s3,
+      g_rel3[1].que_s3,
+      g_rel3[1].in_pidx_s3,
+      g_rel3[1].out_pidx_s3,
+      g_rel3[1].len_s3,
+      g_rel3[1].gr_s3,
+      g_rel3[1].gs_s3,
+      g_rel3[1].gh_s3,
+      g_rel3[1].qr_s3,
+      g_rel3[1].qs_s3,
+      g_rel3[1].ect_s3,
+      g_rel3[1].ecn_en_s3,
+      g_rel3[1].ewma_en_s3,
+      g_rel3[1].error_s3,
+      g_rel3[1].curve_s3,
+      g_rel3[1].tag_s3,
+      g_rel3[0].grp_s3,
+      g_rel3[0].que_s3,
+      g_rel3[0].in_pidx_s3,
+      g_rel3[0].out_pidx_s3,
+      g_rel3[0].len_s3,
+      g_rel3[0].gr_s3,
+      g_rel3[0].gs_s3,
+      g_rel3[0].gh_s3,
+      g_rel3[0].qr_s3,
+      g_rel3[0].qs_s3,
+      g_rel3[0].ect_s3,
+      g_rel3[0].ecn_en_s3,
+      g_rel3[0].ewma_en_s3,
+      g_rel3[0].error_s3,
+      g_rel3[0].curve_s3,
+      g_rel3[0].tag_s3
+    })
+);
+
+bind bv_adm bv_pwr_checker #(
+    .GROUPS(1),
+    .WIDTH (EWMA_WEIGHT_W)
+) u_pwr_batch_s3_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_batch_s3_en),
+    .update((enq_valid_s2 != 2'b00) || (rel_valid_s2 != 2'b00)),
+    .state(adm_ewma_weight_s3)
+);
+
+// counter bank: prefetch and release depths of each lane
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (5 * CNT_W)
+) u_pwr_enq_prefetch_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_enq_s1_en),
+    .update(top_enq_valid_s0),
+    .state({
+      g_prefetch[1].enq_gr,
+      g_prefetch[1].enq_gs,
+      g_prefetch[1].enq_gh,
+      g_prefetch[1].enq_qr,
+      g_prefetch[1].enq_qs,
+      g_prefetch[0].enq_gr,
+      g_prefetch[0].enq_gs,
+      g_prefetch[0].enq_gh,
+      g_prefetch[0].enq_qr,
+      g_prefetch[0].enq_qs
+    })
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (5 * CNT_W)
+) u_pwr_rel_prefetch_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_rel_s1_en),
+    .update(top_rel_valid_s0),
+    .state({
+      g_prefetch[1].rel_gr,
+      g_prefetch[1].rel_gs,
+      g_prefetch[1].rel_gh,
+      g_prefetch[1].rel_qr,
+      g_prefetch[1].rel_qs,
+      g_prefetch[0].rel_gr,
+      g_prefetch[0].rel_gs,
+      g_prefetch[0].rel_gh,
+      g_prefetch[0].rel_qr,
+      g_prefetch[0].rel_qs
+    })
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (CNT_W)
+) u_pwr_depth_s2_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_rel_s2_en),
+    .update(adm_rel_valid_s1),
+    .state(rel_depth_s2)
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(2),
+    .WIDTH (2 * CNT_W)
+) u_pwr_depth_s3_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_rel_s3_en),
+    .update(adm_rel_valid_s2),
+    .state({
+      g_depth3[1].depth_start_q,
+      g_depth3[1].depth_end_q,
+      g_depth3[0].depth_start_q,
+      g_depth3[0].depth_end_q
+    })
+);
+
+// counter sets of each group and queue, port totals and pools
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(NUM_GROUPS),
+    .WIDTH (CNT_W)
+) u_pwr_group_res_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_group_en),
+    .update(group_update),
+    .state(acct_g_res_use)
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(NUM_GROUPS),
+    .WIDTH (CNT_W)
+) u_pwr_group_sh_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_group_en),
+    .update(group_update),
+    .state(acct_g_sh_use)
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(NUM_GROUPS),
+    .WIDTH (CNT_W)
+) u_pwr_group_hr_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_group_en),
+    .update(group_update),
+    .state(acct_g_hr_use)
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(NUM_QUEUES),
+    .WIDTH (CNT_W)
+) u_pwr_queue_res_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_queue_en),
+    .update(queue_update),
+    .state(acct_q_res_use)
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(NUM_QUEUES),
+    .WIDTH (CNT_W)
+) u_pwr_queue_sh_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_queue_en),
+    .update(queue_update),
+    .state(acct_q_sh_use)
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(NUM_PORTS),
+    .WIDTH (CNT_W)
+) u_pwr_in_total_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_in_total_en),
+    .update(in_update),
+    .state(acct_in_total)
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(NUM_PORTS),
+    .WIDTH (CNT_W)
+) u_pwr_out_total_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_out_total_en),
+    .update(out_update),
+    .state(acct_out_total)
+);
+
+bind bv_acct bv_pwr_checker #(
+    .GROUPS(1),
+    .WIDTH (3 * CNT_W)
+) u_pwr_pool_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(pwr_pool_en),
+    .update(pool_update),
+    .state({acct_in_sh_use, acct_out_sh_use, acct_hr_use})
 );

@@ -59,6 +59,15 @@ REFRESH = 64
 MAX_REPORTED = 12
 MAX_FAILURES = 200
 
+# clock enables of the unit, which bv_pwr drives in the engine
+LANE_ENABLES = ("pwr_enq_s1_en", "pwr_rel_s1_en", "pwr_enq_s2_en", "pwr_rel_s2_en",
+                "pwr_enq_s3_en", "pwr_rel_s3_en")
+BATCH_ENABLES = ("pwr_batch_s1_en", "pwr_batch_s2_en", "pwr_batch_s3_en")
+SET_ENABLES = ("pwr_group_en", "pwr_queue_en", "pwr_in_total_en", "pwr_out_total_en", "pwr_pool_en")
+# chance per cycle and enable of an extra enabled cycle, and of a forced stretch
+EXTRA_ENABLE = 0.05
+FORCE_START = 1 / 3000
+
 
 def env_int(name, default):
     return int(os.environ.get(name, default))
@@ -135,6 +144,15 @@ class Bench:
         self.inputs["top_rel_ect_s0"] = dut.top_rel_ect_s0
         self.cfg_handles = {}
         self.driven = {}
+        self.enables = {name: getattr(dut, name) for name in LANE_ENABLES + BATCH_ENABLES + SET_ENABLES}
+        self.enable_widths = dict.fromkeys(LANE_ENABLES, 2)
+        self.enable_widths.update(dict.fromkeys(BATCH_ENABLES + ("pwr_pool_en",), 1))
+        self.enable_widths.update(pwr_group_en=self.groups, pwr_queue_en=self.groups,
+                                  pwr_in_total_en=ports, pwr_out_total_en=ports)
+        # own generator, so the enables leave the stimulus of a seed as it was
+        self.enable_rng = random.Random(seed * 104729 + 3)
+        self.lanes_seen = deque(maxlen=3)
+        self.forced_until = -1
 
         self.cycle = 0
         self.records = {}
@@ -203,9 +221,70 @@ class Bench:
             ect |= (op.ect if op is not None else rng.getrandbits(1)) << lane
         self.drive("top_rel_ect_s0", self.inputs["top_rel_ect_s0"], ect)
 
+    def lane_state(self, enq, rel):
+        """Valid lanes of a batch and the counter sets it can update three cycles later."""
+        enq_mask = sum(1 << lane for lane, op in enumerate(enq) if op is not None)
+        rel_mask = sum(1 << lane for lane, op in enumerate(rel) if op is not None)
+        groups = queues = in_ports = out_ports = 0
+        for op in tuple(enq) + tuple(rel):
+            if op is None:
+                continue
+            if op.in_port < self.ports and op.prio < self.prios:
+                groups |= 1 << (op.in_port * self.prios + op.prio)
+                in_ports |= 1 << op.in_port
+            if op.out_port < self.ports and op.queue < self.prios:
+                queues |= 1 << (op.out_port * self.prios + op.queue)
+                out_ports |= 1 << op.out_port
+        return enq_mask, rel_mask, groups, queues, in_ports, out_ports
+
+    def drive_enables_forced(self):
+        for name, handle in self.enables.items():
+            self.drive(name, handle, (1 << self.enable_widths[name]) - 1)
+
+    def drive_enables(self, enq, rel):
+        """Enables as bv_pwr forms them, each stage from the lanes of the stage before.
+
+        An operation with an index outside the build never changes a counter, so
+        it enables no counter set. Extra enabled cycles and forced stretches are
+        mixed in, since they must not change anything.
+        """
+        seen = self.lanes_seen
+        now = self.lane_state(enq, rel)
+        idle = (0, 0, 0, 0, 0, 0)
+        s1 = now
+        s2 = seen[-1] if len(seen) >= 1 else idle
+        s3 = seen[-2] if len(seen) >= 2 else idle
+        s4 = seen[-3] if len(seen) >= 3 else idle
+        seen.append(now)
+
+        rng = self.enable_rng
+        if self.forced_until < self.cycle and rng.random() < FORCE_START:
+            self.forced_until = self.cycle + rng.randint(1, 200)
+            self.stats["forced enable stretches"] += 1
+        if self.cycle <= self.forced_until:
+            self.drive_enables_forced()
+            return
+        values = {
+            "pwr_enq_s1_en": s1[0], "pwr_rel_s1_en": s1[1],
+            "pwr_enq_s2_en": s2[0], "pwr_rel_s2_en": s2[1],
+            "pwr_enq_s3_en": s3[0], "pwr_rel_s3_en": s3[1],
+            "pwr_batch_s1_en": int(bool(s1[0] | s1[1])),
+            "pwr_batch_s2_en": int(bool(s2[0] | s2[1])),
+            "pwr_batch_s3_en": int(bool(s3[0] | s3[1])),
+            "pwr_group_en": s4[2], "pwr_queue_en": s4[3],
+            "pwr_in_total_en": s4[4], "pwr_out_total_en": s4[5],
+            "pwr_pool_en": int(bool(s4[0] | s4[1])),
+        }
+        for name, handle in self.enables.items():
+            value = values[name]
+            if rng.random() < EXTRA_ENABLE:
+                value |= rng.getrandbits(self.enable_widths[name])
+            self.drive(name, handle, value)
+
     async def start(self):
         self.bind_cfg()
         self.drive_ops((None, None), (None, None))
+        self.drive_enables_forced()
         self.drive_cfg()
         # the clock starts only after a falling reset edge, so no flop or
         # checker sees a clock edge with its random initial state
@@ -219,10 +298,13 @@ class Bench:
         self.rst_n.value = 1
 
     async def hold_reset(self, cycles):
+        # as in bv_pwr, every enable stays high up to the first edge after the release
+        self.lanes_seen.clear()
         for _ in range(cycles):
             await FallingEdge(self.clk)
             self.check_reset_state()
             self.drive_ops((None, None), (None, None))
+            self.drive_enables_forced()
 
     async def reset_midrun(self):
         """Assert the reset at a random point of a cycle, hold it, then release it."""
@@ -281,6 +363,7 @@ class Bench:
         enq, rel, books, shape = self.traffic.batch(self.profile)
         rel = self.add_stale(rel, books)
         self.drive_ops(enq, rel)
+        self.drive_enables(enq, rel)
         if commit:
             self.drive_cfg()
         verdicts, responses = self.model.step(edge, enq=tuple(enq), rel=tuple(rel), pfc_ready=self.pfc_ready)

@@ -11,9 +11,16 @@ from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
+if str(ROOT / "dv") not in sys.path:
+    sys.path.insert(0, str(ROOT / "dv"))
+
+from tb.runner import waiver_config  # noqa: E402
+
 MODEL_DIR = ROOT / "dv" / "model"
 RTL_DIR = ROOT / "rtl"
-CHECKER = ROOT / "dv" / "sva" / "bv_commit_checker.sv"
+# the clock-gate checker binds into units outside bv_commit too, which Verilator
+# skips when they are not in the design
+CHECKERS = (ROOT / "dv" / "sva" / "bv_commit_checker.sv", ROOT / "dv" / "sva" / "bv_pwr_checker.sv")
 BUILD_ROOT = ROOT / "build" / "unit_commit"
 TOPLEVEL = "bv_commit"
 
@@ -75,8 +82,8 @@ def file_list():
 def build(name):
     ports, prios, cells = BUILDS[name]
     sources, includes = file_list()
-    if CHECKER.exists():
-        sources.append(CHECKER)
+    # the clock gate's latch is waived as in make lint
+    sources = [waiver_config()] + sources + list(CHECKERS)
     build_dir = BUILD_ROOT / name
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
