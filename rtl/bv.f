@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/bv_rst_sync.v
 rtl/common/bv_fifo.v
+rtl/common/bv_credit.v
 rtl/common/bv_ram_1r1w.v
 rtl/common/bv_clk_gate.v
 rtl/bv_csr_decode.v

@@ -5,6 +5,12 @@ module bv_pwr (
     csr_commit,
     csr_stat_req,
     csr_stat_index,
+    top_enq_accept,
+    top_rel_accept,
+    top_enq_ready,
+    top_rel_ready,
+    top_vrd_taken,
+    top_rsp_taken,
     top_enq_valid_s0,
     top_rel_valid_s0,
     adm_enq_valid_s1,
@@ -32,6 +38,11 @@ module bv_pwr (
     pwr_lfsr_en,
     pwr_stat_acc_en,
     pwr_stat_bank_en,
+    pwr_force,
+    pwr_enq_s0_en,
+    pwr_rel_s0_en,
+    pwr_enq_credit_en,
+    pwr_rel_credit_en,
     pwr_enq_s1_en,
     pwr_rel_s1_en,
     pwr_enq_s2_en,
@@ -67,6 +78,12 @@ module bv_pwr (
   input csr_commit;
   input csr_stat_req;
   input [STAT_IDX_W-1:0] csr_stat_index;
+  input [NUM_LANES-1:0] top_enq_accept;
+  input [NUM_LANES-1:0] top_rel_accept;
+  input [NUM_LANES-1:0] top_enq_ready;
+  input [NUM_LANES-1:0] top_rel_ready;
+  input [NUM_LANES-1:0] top_vrd_taken;
+  input [NUM_LANES-1:0] top_rsp_taken;
   input [NUM_LANES-1:0] top_enq_valid_s0;
   input [NUM_LANES-1:0] top_rel_valid_s0;
   input [NUM_LANES-1:0] adm_enq_valid_s1;
@@ -94,6 +111,11 @@ module bv_pwr (
   output [NUM_LANES-1:0] pwr_lfsr_en;
   output [NUM_STAT-1:0] pwr_stat_acc_en;
   output pwr_stat_bank_en;
+  output pwr_force;
+  output [NUM_LANES-1:0] pwr_enq_s0_en;
+  output [NUM_LANES-1:0] pwr_rel_s0_en;
+  output [NUM_LANES-1:0] pwr_enq_credit_en;
+  output [NUM_LANES-1:0] pwr_rel_credit_en;
   output [NUM_LANES-1:0] pwr_enq_s1_en;
   output [NUM_LANES-1:0] pwr_rel_s1_en;
   output [NUM_LANES-1:0] pwr_enq_s2_en;
@@ -124,6 +146,7 @@ module bv_pwr (
   end
 
   assign force_on  = cfg_cg_force || !out_of_reset;
+  assign pwr_force = force_on;
 
   // commit delay of the batch curve copy
   reg commit_q1;
@@ -246,6 +269,14 @@ module bv_pwr (
 
   assign pwr_stat_acc_en = {NUM_STAT{force_on}} | stat_event | stat_read_hit;
   assign pwr_stat_bank_en = force_on || csr_stat_req;
+
+  // request lanes, s0 registers and credits
+  assign pwr_enq_s0_en = {NUM_LANES{force_on}} | top_enq_accept;
+  assign pwr_rel_s0_en = {NUM_LANES{force_on}} | top_rel_accept;
+  assign pwr_enq_credit_en = {NUM_LANES{force_on}} | top_enq_accept | top_vrd_taken |
+      ~top_enq_ready;
+  assign pwr_rel_credit_en = {NUM_LANES{force_on}} | top_rel_accept | top_rsp_taken |
+      ~top_rel_ready;
 
   // commit path stages, each by the valid of the stage before it
   assign pwr_enq_s1_en = {NUM_LANES{force_on}} | top_enq_valid_s0;

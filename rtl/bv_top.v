@@ -89,8 +89,6 @@ module bv_top (
   // pipeline, head entry and one spare credit keep a lane ready at full rate
   localparam VRD_FIFO_DEPTH = VRD_LATENCY + 2;
   localparam RSP_FIFO_DEPTH = RSP_LATENCY + 2;
-  localparam VRD_CREDIT_W = $clog2(VRD_FIFO_DEPTH + 1);
-  localparam RSP_CREDIT_W = $clog2(RSP_FIFO_DEPTH + 1);
   localparam VRD_W = TAG_W + 1 + REASON_W;
   localparam RSP_W = TAG_W + 1 + RERR_W;
 
@@ -316,6 +314,11 @@ module bv_top (
   wire [NUM_LANES-1:0] pwr_lfsr_en;
   wire [NUM_STAT-1:0] pwr_stat_acc_en;
   wire pwr_stat_bank_en;
+  wire pwr_force;
+  wire [NUM_LANES-1:0] pwr_enq_s0_en;
+  wire [NUM_LANES-1:0] pwr_rel_s0_en;
+  wire [NUM_LANES-1:0] pwr_enq_credit_en;
+  wire [NUM_LANES-1:0] pwr_rel_credit_en;
   wire [NUM_LANES-1:0] pwr_enq_s1_en;
   wire [NUM_LANES-1:0] pwr_rel_s1_en;
   wire [NUM_LANES-1:0] pwr_enq_s2_en;
@@ -333,6 +336,8 @@ module bv_top (
 
   // enqueue lanes
   wire [NUM_LANES-1:0] enq_ready;
+  wire [NUM_LANES-1:0] enq_accept;
+  wire [NUM_LANES-1:0] vrd_taken;
   wire [NUM_LANES-1:0] vrd_valid;
   wire [NUM_LANES*VRD_W-1:0] vrd_data;
 
@@ -342,6 +347,8 @@ module bv_top (
       wire accept;
       wire taken;
       wire fifo_empty;
+      wire ready;
+      wire s0_gclk;
       reg valid_s0;
       reg [PORT_W-1:0] in_port_s0;
       reg [PRIO_W-1:0] prio_s0;
@@ -349,9 +356,6 @@ module bv_top (
       reg [PRIO_W-1:0] queue_s0;
       reg [LEN_W-1:0] len_s0;
       reg [TAG_W-1:0] tag_s0;
-      reg [VRD_CREDIT_W-1:0] credits_used;
-      wire [VRD_CREDIT_W-1:0] credits_used_next;
-      reg ready;
 
       assign accept = enq_valid[lane] && ready;
       assign taken  = vrd_valid[lane] && vrd_ready[lane];
@@ -364,7 +368,14 @@ module bv_top (
         end
       end
 
-      always @(posedge clk_core or negedge rst_n) begin
+      bv_clk_gate u_s0_gate (
+          .clk(clk_core),
+          .en(pwr_enq_s0_en[lane]),
+          .test_en(1'b0),
+          .gclk(s0_gclk)
+      );
+
+      always @(posedge s0_gclk or negedge rst_n) begin
         if (!rst_n) begin
           in_port_s0 <= {PORT_W{1'b0}};
           prio_s0 <= {PRIO_W{1'b0}};
@@ -383,23 +394,17 @@ module bv_top (
       end
 
       // credits cover every operation between accept and the verdict transfer
-      assign credits_used_next = credits_used + accept - taken;
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          credits_used <= {VRD_CREDIT_W{1'b0}};
-        end else if (accept != taken) begin
-          credits_used <= credits_used_next;
-        end
-      end
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          ready <= 1'b0;
-        end else begin
-          ready <= stat_init_done && (credits_used_next < VRD_FIFO_DEPTH);
-        end
-      end
+      bv_credit #(
+          .DEPTH(VRD_FIFO_DEPTH)
+      ) u_credit (
+          .clk      (clk_core),
+          .rst_n    (rst_n),
+          .gate_en  (pwr_enq_credit_en[lane]),
+          .init_done(stat_init_done),
+          .accept   (accept),
+          .taken    (taken),
+          .ready    (ready)
+      );
 
       // verdict fifo, the lane credits keep it from filling
       bv_fifo #(
@@ -408,6 +413,7 @@ module bv_top (
       ) u_vrd_fifo (
           .clk(clk_core),
           .rst_n(rst_n),
+          .gate_force(pwr_force),
           .wr_en(adm_vrd_valid_s3[lane]),
           .wr_data({
             adm_vrd_tag_s3[lane*TAG_W+:TAG_W],
@@ -420,6 +426,8 @@ module bv_top (
       );
 
       assign enq_ready[lane] = ready;
+      assign enq_accept[lane] = accept;
+      assign vrd_taken[lane] = taken;
       assign vrd_valid[lane] = !fifo_empty;
       assign top_enq_valid_s0[lane] = valid_s0;
       assign top_enq_in_port_s0[lane*PORT_W+:PORT_W] = in_port_s0;
@@ -433,6 +441,8 @@ module bv_top (
 
   // release lanes
   wire [NUM_LANES-1:0] rel_ready;
+  wire [NUM_LANES-1:0] rel_accept;
+  wire [NUM_LANES-1:0] rsp_taken;
   wire [NUM_LANES-1:0] rsp_valid;
   wire [NUM_LANES*RSP_W-1:0] rsp_data;
 
@@ -441,6 +451,8 @@ module bv_top (
       wire accept;
       wire taken;
       wire fifo_empty;
+      wire ready;
+      wire s0_gclk;
       reg valid_s0;
       reg [PORT_W-1:0] in_port_s0;
       reg [PRIO_W-1:0] prio_s0;
@@ -449,9 +461,6 @@ module bv_top (
       reg [LEN_W-1:0] len_s0;
       reg ect_s0;
       reg [TAG_W-1:0] tag_s0;
-      reg [RSP_CREDIT_W-1:0] credits_used;
-      wire [RSP_CREDIT_W-1:0] credits_used_next;
-      reg ready;
 
       assign accept = rel_valid[lane] && ready;
       assign taken  = rsp_valid[lane] && rsp_ready[lane];
@@ -464,7 +473,14 @@ module bv_top (
         end
       end
 
-      always @(posedge clk_core or negedge rst_n) begin
+      bv_clk_gate u_s0_gate (
+          .clk(clk_core),
+          .en(pwr_rel_s0_en[lane]),
+          .test_en(1'b0),
+          .gclk(s0_gclk)
+      );
+
+      always @(posedge s0_gclk or negedge rst_n) begin
         if (!rst_n) begin
           in_port_s0 <= {PORT_W{1'b0}};
           prio_s0 <= {PRIO_W{1'b0}};
@@ -484,23 +500,17 @@ module bv_top (
         end
       end
 
-      assign credits_used_next = credits_used + accept - taken;
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          credits_used <= {RSP_CREDIT_W{1'b0}};
-        end else if (accept != taken) begin
-          credits_used <= credits_used_next;
-        end
-      end
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          ready <= 1'b0;
-        end else begin
-          ready <= stat_init_done && (credits_used_next < RSP_FIFO_DEPTH);
-        end
-      end
+      bv_credit #(
+          .DEPTH(RSP_FIFO_DEPTH)
+      ) u_credit (
+          .clk      (clk_core),
+          .rst_n    (rst_n),
+          .gate_en  (pwr_rel_credit_en[lane]),
+          .init_done(stat_init_done),
+          .accept   (accept),
+          .taken    (taken),
+          .ready    (ready)
+      );
 
       bv_fifo #(
           .WIDTH(RSP_W),
@@ -508,6 +518,7 @@ module bv_top (
       ) u_rsp_fifo (
           .clk(clk_core),
           .rst_n(rst_n),
+          .gate_force(pwr_force),
           .wr_en(ecn_rsp_valid_s5[lane]),
           .wr_data({
             ecn_rsp_tag_s5[lane*TAG_W+:TAG_W],
@@ -520,6 +531,8 @@ module bv_top (
       );
 
       assign rel_ready[lane] = ready;
+      assign rel_accept[lane] = accept;
+      assign rsp_taken[lane] = taken;
       assign rsp_valid[lane] = !fifo_empty;
       assign top_rel_valid_s0[lane] = valid_s0;
       assign top_rel_in_port_s0[lane*PORT_W+:PORT_W] = in_port_s0;
@@ -743,6 +756,12 @@ module bv_top (
       .csr_commit        (csr_commit),
       .csr_stat_req      (csr_stat_req),
       .csr_stat_index    (csr_stat_index),
+      .top_enq_accept    (enq_accept),
+      .top_rel_accept    (rel_accept),
+      .top_enq_ready     (enq_ready),
+      .top_rel_ready     (rel_ready),
+      .top_vrd_taken     (vrd_taken),
+      .top_rsp_taken     (rsp_taken),
       .top_enq_valid_s0  (top_enq_valid_s0),
       .top_rel_valid_s0  (top_rel_valid_s0),
       .adm_enq_valid_s1  (adm_enq_valid_s1),
@@ -770,6 +789,11 @@ module bv_top (
       .pwr_lfsr_en       (pwr_lfsr_en),
       .pwr_stat_acc_en   (pwr_stat_acc_en),
       .pwr_stat_bank_en  (pwr_stat_bank_en),
+      .pwr_force         (pwr_force),
+      .pwr_enq_s0_en     (pwr_enq_s0_en),
+      .pwr_rel_s0_en     (pwr_rel_s0_en),
+      .pwr_enq_credit_en (pwr_enq_credit_en),
+      .pwr_rel_credit_en (pwr_rel_credit_en),
       .pwr_enq_s1_en     (pwr_enq_s1_en),
       .pwr_rel_s1_en     (pwr_rel_s1_en),
       .pwr_enq_s2_en     (pwr_enq_s2_en),

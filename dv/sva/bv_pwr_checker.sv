@@ -76,7 +76,7 @@ endmodule
 
 // forced enables
 bind bv_pwr bv_pwr_checker #(
-    .GROUPS(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 11 * NUM_LANES + 7),
+    .GROUPS(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 15 * NUM_LANES + 8),
     .WIDTH (1)
 ) u_pwr_force_checker (
     .clk(clk),
@@ -92,6 +92,11 @@ bind bv_pwr bv_pwr_checker #(
       pwr_lfsr_en,
       pwr_stat_acc_en,
       pwr_stat_bank_en,
+      pwr_force,
+      pwr_enq_s0_en,
+      pwr_rel_s0_en,
+      pwr_enq_credit_en,
+      pwr_rel_credit_en,
       pwr_enq_s1_en,
       pwr_rel_s1_en,
       pwr_enq_s2_en,
@@ -107,10 +112,10 @@ bind bv_pwr bv_pwr_checker #(
       pwr_out_total_en,
       pwr_pool_en
     }),
-    .update({(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 11 * NUM_LANES + 7) {
+    .update({(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 15 * NUM_LANES + 8) {
       cfg_cg_force
     }}),
-    .state({(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 11 * NUM_LANES + 7) {1'b0}})
+    .state({(2 * NUM_QUEUES + NUM_GROUPS + NUM_STAT + 2 * NUM_PORTS + 15 * NUM_LANES + 8) {1'b0}})
 );
 
 // curve copies
@@ -268,6 +273,92 @@ bind bv_stat bv_pwr_checker #(
       data_q,
       u_bank.rd_data
     })
+);
+
+// s0 registers of the request lanes
+bind bv_top bv_pwr_checker #(
+    .GROUPS(NUM_LANES),
+    .WIDTH (2 * PORT_W + 2 * PRIO_W + LEN_W + TAG_W)
+) u_pwr_enq_s0_checker (
+    .clk(clk_core),
+    .rst_n(rst_n),
+    .gate_en(pwr_enq_s0_en),
+    .update(enq_accept),
+    .state({
+      g_enq[1].in_port_s0,
+      g_enq[1].prio_s0,
+      g_enq[1].out_port_s0,
+      g_enq[1].queue_s0,
+      g_enq[1].len_s0,
+      g_enq[1].tag_s0,
+      g_enq[0].in_port_s0,
+      g_enq[0].prio_s0,
+      g_enq[0].out_port_s0,
+      g_enq[0].queue_s0,
+      g_enq[0].len_s0,
+      g_enq[0].tag_s0
+    })
+);
+
+bind bv_top bv_pwr_checker #(
+    .GROUPS(NUM_LANES),
+    .WIDTH (2 * PORT_W + 2 * PRIO_W + LEN_W + 1 + TAG_W)
+) u_pwr_rel_s0_checker (
+    .clk(clk_core),
+    .rst_n(rst_n),
+    .gate_en(pwr_rel_s0_en),
+    .update(rel_accept),
+    .state({
+      g_rel[1].in_port_s0,
+      g_rel[1].prio_s0,
+      g_rel[1].out_port_s0,
+      g_rel[1].queue_s0,
+      g_rel[1].len_s0,
+      g_rel[1].ect_s0,
+      g_rel[1].tag_s0,
+      g_rel[0].in_port_s0,
+      g_rel[0].prio_s0,
+      g_rel[0].out_port_s0,
+      g_rel[0].queue_s0,
+      g_rel[0].len_s0,
+      g_rel[0].ect_s0,
+      g_rel[0].tag_s0
+    })
+);
+
+// lane credits
+bind bv_credit bv_pwr_checker #(
+    .GROUPS(1),
+    .WIDTH (COUNT_W + 1)
+) u_pwr_credit_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(gate_en),
+    .update(accept || taken || !ready_q),
+    .state({used, ready_q})
+);
+
+// output fifo entries, head and pointers
+bind bv_fifo bv_pwr_checker #(
+    .GROUPS(STORE_DEPTH),
+    .WIDTH (WIDTH)
+) u_pwr_slot_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(slot_gate_en),
+    .update(slot_wr),
+    .state(store_flat)
+);
+
+bind bv_fifo bv_pwr_checker #(
+    .GROUPS(1),
+    .WIDTH (1 + WIDTH + 2 * PTR_W + STORE_COUNT_W)
+) u_pwr_ctrl_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_en(ctrl_gate_en),
+    .update(rd_en || store_rd || bypass || store_wr),
+    .state({head_valid, head_data, wr_ptr, rd_ptr, store_count})
 );
 
 // commit path s1 and s2 of each lane, and the batch registers of both stages

@@ -1,6 +1,7 @@
 module bv_fifo (
     clk,
     rst_n,
+    gate_force,
     wr_en,
     wr_data,
     rd_en,
@@ -20,6 +21,7 @@ module bv_fifo (
 
   input clk;
   input rst_n;
+  input gate_force;
   input wr_en;
   input [WIDTH-1:0] wr_data;
   input rd_en;
@@ -28,7 +30,6 @@ module bv_fifo (
 
   reg head_valid;
   reg [WIDTH-1:0] head_data;
-  reg [WIDTH-1:0] store[0:STORE_DEPTH-1];
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] rd_ptr;
   reg [STORE_COUNT_W-1:0] store_count;
@@ -38,6 +39,8 @@ module bv_fifo (
   wire bypass;
   wire store_wr;
   wire store_rd;
+  wire [STORE_DEPTH*WIDTH-1:0] store_flat;
+  wire [STORE_DEPTH-1:0] slot_wr;
 
   // head slot and bypass
   assign head_free = !head_valid || rd_en;
@@ -46,35 +49,36 @@ module bv_fifo (
   assign store_wr = wr_en && !bypass;
   assign store_rd = head_free && !store_empty;
 
-  always @(posedge clk or negedge rst_n) begin
+  // head and pointers, enabled by a write, a read or an entry behind an empty head
+  wire ctrl_gate_en;
+  wire ctrl_gclk;
+
+  assign ctrl_gate_en = gate_force || wr_en || rd_en || (!head_valid && !store_empty);
+
+  bv_clk_gate u_ctrl_gate (
+      .clk(clk),
+      .en(ctrl_gate_en),
+      .test_en(1'b0),
+      .gclk(ctrl_gclk)
+  );
+
+  always @(posedge ctrl_gclk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid <= 1'b0;
-    end else if (head_free) begin
+    end else if (rd_en || store_rd || bypass) begin
       head_valid <= store_rd || bypass;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge ctrl_gclk or negedge rst_n) begin
     if (!rst_n) begin
       head_data <= {WIDTH{1'b0}};
     end else if (store_rd || bypass) begin
-      head_data <= store_rd ? store[rd_ptr] : wr_data;
+      head_data <= store_rd ? store_flat[rd_ptr*WIDTH+:WIDTH] : wr_data;
     end
   end
 
-  // storage behind the head
-  genvar slot;
-  generate
-    for (slot = 0; slot < STORE_DEPTH; slot = slot + 1) begin : g_slot
-      always @(posedge clk) begin
-        if (store_wr && (wr_ptr == slot)) begin
-          store[slot] <= wr_data;
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge ctrl_gclk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr <= {PTR_W{1'b0}};
     end else if (store_wr) begin
@@ -82,7 +86,7 @@ module bv_fifo (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge ctrl_gclk or negedge rst_n) begin
     if (!rst_n) begin
       rd_ptr <= {PTR_W{1'b0}};
     end else if (store_rd) begin
@@ -90,13 +94,44 @@ module bv_fifo (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge ctrl_gclk or negedge rst_n) begin
     if (!rst_n) begin
       store_count <= {STORE_COUNT_W{1'b0}};
     end else if (store_wr != store_rd) begin
       store_count <= store_wr ? store_count + 1'b1 : store_count - 1'b1;
     end
   end
+
+  // storage behind the head, each entry gated by the write pointer decode
+  wire [STORE_DEPTH-1:0] slot_gate_en;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < STORE_DEPTH; slot = slot + 1) begin : g_slot
+      localparam [PTR_W-1:0] SLOT_ID = slot;
+
+      wire gclk;
+      reg [WIDTH-1:0] data;
+
+      assign slot_wr[slot] = store_wr && (wr_ptr == SLOT_ID);
+      assign slot_gate_en[slot] = gate_force || (wr_en && (wr_ptr == SLOT_ID));
+
+      bv_clk_gate u_gate (
+          .clk(clk),
+          .en(slot_gate_en[slot]),
+          .test_en(1'b0),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
+        if (slot_wr[slot]) begin
+          data <= wr_data;
+        end
+      end
+
+      assign store_flat[slot*WIDTH+:WIDTH] = data;
+    end
+  endgenerate
 
   assign rd_data = head_data;
   assign empty   = !head_valid;
