@@ -6,6 +6,7 @@ export DESIGN_NICKNAME = bv_commit
 
 export VERILOG_FILES = $(addprefix $(COMMIT_ROOT)/,$(filter-out +incdir+%,$(shell cat $(COMMIT_ROOT)/rtl/commit.f)))
 export VERILOG_INCLUDE_DIRS = $(COMMIT_ROOT)/rtl/include
+export VERILOG_DEFINES = -D BV_ASAP7
 export SDC_FILE = $(COMMIT_ROOT)/syn/commit/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

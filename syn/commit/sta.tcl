@@ -14,5 +14,7 @@ link_design bv_commit
 read_sdc $::env(COMMIT_SDC)
 report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay max -fields {fanout}
+# clock-gate enables, which must settle before the edge reaches the gate
+report_checks -path_delay max -to [get_pins -hierarchical */ENA]
 report_wns
 report_tns
