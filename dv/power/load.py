@@ -28,6 +28,8 @@ SCOPES = {
     "bv_stat": ["u_stat"],
     "bv_ecn and bv_stat": ["u_ecn", "u_stat"],
     "bv_ecn, bv_stat and bv_pwr": ["u_ecn", "u_stat", "u_pwr"],
+    "bv_commit": ["u_commit"],
+    "bv_top own registers": ["top"],
 }
 
 
