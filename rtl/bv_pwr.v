@@ -133,7 +133,9 @@ module bv_pwr (
 
   // Every enable is held high through reset. The flops behind the gates clear
   // asynchronously, but simulation sees no reset edge when rst_n is already low
-  // at time zero, so the clock keeps running to apply the reset.
+  // at time zero, so the clock keeps running to apply the reset. rst_n is a term
+  // of its own, because out_of_reset also starts random and could shut the gates
+  // at the first edge.
   reg  out_of_reset;
   wire force_on;
 
@@ -145,7 +147,7 @@ module bv_pwr (
     end
   end
 
-  assign force_on  = cfg_cg_force || !out_of_reset;
+  assign force_on  = cfg_cg_force || !rst_n || !out_of_reset;
   assign pwr_force = force_on;
 
   // commit delay of the batch curve copy
