@@ -89,8 +89,6 @@ module bv_top (
   // pipeline, head entry and one spare credit keep a lane ready at full rate
   localparam VRD_FIFO_DEPTH = VRD_LATENCY + 2;
   localparam RSP_FIFO_DEPTH = RSP_LATENCY + 2;
-  localparam VRD_CREDIT_W = $clog2(VRD_FIFO_DEPTH + 1);
-  localparam RSP_CREDIT_W = $clog2(RSP_FIFO_DEPTH + 1);
   localparam VRD_W = TAG_W + 1 + REASON_W;
   localparam RSP_W = TAG_W + 1 + RERR_W;
 
@@ -230,6 +228,11 @@ module bv_top (
   wire [NUM_LANES*TAG_W-1:0] top_rel_tag_s0;
 
   // unit outputs
+  wire [NUM_LANES-1:0] adm_enq_valid_s1;
+  wire [NUM_LANES-1:0] adm_rel_valid_s1;
+  wire [NUM_LANES-1:0] adm_enq_valid_s2;
+  wire [NUM_LANES-1:0] adm_rel_valid_s2;
+  wire [NUM_LANES*GIDX_W-1:0] adm_rel_group_s3;
   wire [NUM_LANES-1:0] adm_vrd_valid_s3;
   wire [NUM_LANES-1:0] adm_vrd_admit_s3;
   wire [NUM_LANES*REASON_W-1:0] adm_vrd_reason_s3;
@@ -311,9 +314,30 @@ module bv_top (
   wire [NUM_LANES-1:0] pwr_lfsr_en;
   wire [NUM_STAT-1:0] pwr_stat_acc_en;
   wire pwr_stat_bank_en;
+  wire pwr_force;
+  wire [NUM_LANES-1:0] pwr_enq_s0_en;
+  wire [NUM_LANES-1:0] pwr_rel_s0_en;
+  wire [NUM_LANES-1:0] pwr_enq_credit_en;
+  wire [NUM_LANES-1:0] pwr_rel_credit_en;
+  wire [NUM_LANES-1:0] pwr_enq_s1_en;
+  wire [NUM_LANES-1:0] pwr_rel_s1_en;
+  wire [NUM_LANES-1:0] pwr_enq_s2_en;
+  wire [NUM_LANES-1:0] pwr_rel_s2_en;
+  wire [NUM_LANES-1:0] pwr_enq_s3_en;
+  wire [NUM_LANES-1:0] pwr_rel_s3_en;
+  wire pwr_batch_s1_en;
+  wire pwr_batch_s2_en;
+  wire pwr_batch_s3_en;
+  wire [NUM_GROUPS-1:0] pwr_group_en;
+  wire [NUM_QUEUES-1:0] pwr_queue_en;
+  wire [NUM_PORTS-1:0] pwr_in_total_en;
+  wire [NUM_PORTS-1:0] pwr_out_total_en;
+  wire pwr_pool_en;
 
   // enqueue lanes
   wire [NUM_LANES-1:0] enq_ready;
+  wire [NUM_LANES-1:0] enq_accept;
+  wire [NUM_LANES-1:0] vrd_taken;
   wire [NUM_LANES-1:0] vrd_valid;
   wire [NUM_LANES*VRD_W-1:0] vrd_data;
 
@@ -323,6 +347,8 @@ module bv_top (
       wire accept;
       wire taken;
       wire fifo_empty;
+      wire ready;
+      wire s0_gclk;
       reg valid_s0;
       reg [PORT_W-1:0] in_port_s0;
       reg [PRIO_W-1:0] prio_s0;
@@ -330,9 +356,6 @@ module bv_top (
       reg [PRIO_W-1:0] queue_s0;
       reg [LEN_W-1:0] len_s0;
       reg [TAG_W-1:0] tag_s0;
-      reg [VRD_CREDIT_W-1:0] credits_used;
-      wire [VRD_CREDIT_W-1:0] credits_used_next;
-      reg ready;
 
       assign accept = enq_valid[lane] && ready;
       assign taken  = vrd_valid[lane] && vrd_ready[lane];
@@ -345,7 +368,14 @@ module bv_top (
         end
       end
 
-      always @(posedge clk_core or negedge rst_n) begin
+      bv_clk_gate u_s0_gate (
+          .clk(clk_core),
+          .en(pwr_enq_s0_en[lane]),
+          .test_en(1'b0),
+          .gclk(s0_gclk)
+      );
+
+      always @(posedge s0_gclk or negedge rst_n) begin
         if (!rst_n) begin
           in_port_s0 <= {PORT_W{1'b0}};
           prio_s0 <= {PRIO_W{1'b0}};
@@ -364,23 +394,17 @@ module bv_top (
       end
 
       // credits cover every operation between accept and the verdict transfer
-      assign credits_used_next = credits_used + accept - taken;
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          credits_used <= {VRD_CREDIT_W{1'b0}};
-        end else if (accept != taken) begin
-          credits_used <= credits_used_next;
-        end
-      end
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          ready <= 1'b0;
-        end else begin
-          ready <= stat_init_done && (credits_used_next < VRD_FIFO_DEPTH);
-        end
-      end
+      bv_credit #(
+          .DEPTH(VRD_FIFO_DEPTH)
+      ) u_credit (
+          .clk      (clk_core),
+          .rst_n    (rst_n),
+          .gate_en  (pwr_enq_credit_en[lane]),
+          .init_done(stat_init_done),
+          .accept   (accept),
+          .taken    (taken),
+          .ready    (ready)
+      );
 
       // verdict fifo, the lane credits keep it from filling
       bv_fifo #(
@@ -389,6 +413,7 @@ module bv_top (
       ) u_vrd_fifo (
           .clk(clk_core),
           .rst_n(rst_n),
+          .gate_force(pwr_force),
           .wr_en(adm_vrd_valid_s3[lane]),
           .wr_data({
             adm_vrd_tag_s3[lane*TAG_W+:TAG_W],
@@ -401,6 +426,8 @@ module bv_top (
       );
 
       assign enq_ready[lane] = ready;
+      assign enq_accept[lane] = accept;
+      assign vrd_taken[lane] = taken;
       assign vrd_valid[lane] = !fifo_empty;
       assign top_enq_valid_s0[lane] = valid_s0;
       assign top_enq_in_port_s0[lane*PORT_W+:PORT_W] = in_port_s0;
@@ -414,6 +441,8 @@ module bv_top (
 
   // release lanes
   wire [NUM_LANES-1:0] rel_ready;
+  wire [NUM_LANES-1:0] rel_accept;
+  wire [NUM_LANES-1:0] rsp_taken;
   wire [NUM_LANES-1:0] rsp_valid;
   wire [NUM_LANES*RSP_W-1:0] rsp_data;
 
@@ -422,6 +451,8 @@ module bv_top (
       wire accept;
       wire taken;
       wire fifo_empty;
+      wire ready;
+      wire s0_gclk;
       reg valid_s0;
       reg [PORT_W-1:0] in_port_s0;
       reg [PRIO_W-1:0] prio_s0;
@@ -430,9 +461,6 @@ module bv_top (
       reg [LEN_W-1:0] len_s0;
       reg ect_s0;
       reg [TAG_W-1:0] tag_s0;
-      reg [RSP_CREDIT_W-1:0] credits_used;
-      wire [RSP_CREDIT_W-1:0] credits_used_next;
-      reg ready;
 
       assign accept = rel_valid[lane] && ready;
       assign taken  = rsp_valid[lane] && rsp_ready[lane];
@@ -445,7 +473,14 @@ module bv_top (
         end
       end
 
-      always @(posedge clk_core or negedge rst_n) begin
+      bv_clk_gate u_s0_gate (
+          .clk(clk_core),
+          .en(pwr_rel_s0_en[lane]),
+          .test_en(1'b0),
+          .gclk(s0_gclk)
+      );
+
+      always @(posedge s0_gclk or negedge rst_n) begin
         if (!rst_n) begin
           in_port_s0 <= {PORT_W{1'b0}};
           prio_s0 <= {PRIO_W{1'b0}};
@@ -465,23 +500,17 @@ module bv_top (
         end
       end
 
-      assign credits_used_next = credits_used + accept - taken;
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          credits_used <= {RSP_CREDIT_W{1'b0}};
-        end else if (accept != taken) begin
-          credits_used <= credits_used_next;
-        end
-      end
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          ready <= 1'b0;
-        end else begin
-          ready <= stat_init_done && (credits_used_next < RSP_FIFO_DEPTH);
-        end
-      end
+      bv_credit #(
+          .DEPTH(RSP_FIFO_DEPTH)
+      ) u_credit (
+          .clk      (clk_core),
+          .rst_n    (rst_n),
+          .gate_en  (pwr_rel_credit_en[lane]),
+          .init_done(stat_init_done),
+          .accept   (accept),
+          .taken    (taken),
+          .ready    (ready)
+      );
 
       bv_fifo #(
           .WIDTH(RSP_W),
@@ -489,6 +518,7 @@ module bv_top (
       ) u_rsp_fifo (
           .clk(clk_core),
           .rst_n(rst_n),
+          .gate_force(pwr_force),
           .wr_en(ecn_rsp_valid_s5[lane]),
           .wr_data({
             ecn_rsp_tag_s5[lane*TAG_W+:TAG_W],
@@ -501,6 +531,8 @@ module bv_top (
       );
 
       assign rel_ready[lane] = ready;
+      assign rel_accept[lane] = accept;
+      assign rsp_taken[lane] = taken;
       assign rsp_valid[lane] = !fifo_empty;
       assign top_rel_valid_s0[lane] = valid_s0;
       assign top_rel_in_port_s0[lane*PORT_W+:PORT_W] = in_port_s0;
@@ -564,6 +596,25 @@ module bv_top (
       .cfg_qprof_curve      (cfg_qprof_curve),
       .cfg_gsel             (cfg_gsel),
       .cfg_qsel             (cfg_qsel),
+      .pwr_enq_s1_en        (pwr_enq_s1_en),
+      .pwr_rel_s1_en        (pwr_rel_s1_en),
+      .pwr_enq_s2_en        (pwr_enq_s2_en),
+      .pwr_rel_s2_en        (pwr_rel_s2_en),
+      .pwr_enq_s3_en        (pwr_enq_s3_en),
+      .pwr_rel_s3_en        (pwr_rel_s3_en),
+      .pwr_batch_s1_en      (pwr_batch_s1_en),
+      .pwr_batch_s2_en      (pwr_batch_s2_en),
+      .pwr_batch_s3_en      (pwr_batch_s3_en),
+      .pwr_group_en         (pwr_group_en),
+      .pwr_queue_en         (pwr_queue_en),
+      .pwr_in_total_en      (pwr_in_total_en),
+      .pwr_out_total_en     (pwr_out_total_en),
+      .pwr_pool_en          (pwr_pool_en),
+      .adm_enq_valid_s1     (adm_enq_valid_s1),
+      .adm_rel_valid_s1     (adm_rel_valid_s1),
+      .adm_enq_valid_s2     (adm_enq_valid_s2),
+      .adm_rel_valid_s2     (adm_rel_valid_s2),
+      .adm_rel_group_s3     (adm_rel_group_s3),
       .adm_vrd_valid_s3     (adm_vrd_valid_s3),
       .adm_vrd_admit_s3     (adm_vrd_admit_s3),
       .adm_vrd_reason_s3    (adm_vrd_reason_s3),
@@ -707,6 +758,19 @@ module bv_top (
       .csr_commit        (csr_commit),
       .csr_stat_req      (csr_stat_req),
       .csr_stat_index    (csr_stat_index),
+      .top_enq_accept    (enq_accept),
+      .top_rel_accept    (rel_accept),
+      .top_enq_ready     (enq_ready),
+      .top_rel_ready     (rel_ready),
+      .top_vrd_taken     (vrd_taken),
+      .top_rsp_taken     (rsp_taken),
+      .top_enq_valid_s0  (top_enq_valid_s0),
+      .top_rel_valid_s0  (top_rel_valid_s0),
+      .adm_enq_valid_s1  (adm_enq_valid_s1),
+      .adm_rel_valid_s1  (adm_rel_valid_s1),
+      .adm_enq_valid_s2  (adm_enq_valid_s2),
+      .adm_rel_valid_s2  (adm_rel_valid_s2),
+      .adm_rel_group_s3  (adm_rel_group_s3),
       .adm_vrd_valid_s3  (adm_vrd_valid_s3),
       .adm_drop_queue_s3 (adm_drop_queue_s3),
       .adm_hovf_group_s3 (adm_hovf_group_s3),
@@ -726,7 +790,26 @@ module bv_top (
       .pwr_curve_s5_en   (pwr_curve_s5_en),
       .pwr_lfsr_en       (pwr_lfsr_en),
       .pwr_stat_acc_en   (pwr_stat_acc_en),
-      .pwr_stat_bank_en  (pwr_stat_bank_en)
+      .pwr_stat_bank_en  (pwr_stat_bank_en),
+      .pwr_force         (pwr_force),
+      .pwr_enq_s0_en     (pwr_enq_s0_en),
+      .pwr_rel_s0_en     (pwr_rel_s0_en),
+      .pwr_enq_credit_en (pwr_enq_credit_en),
+      .pwr_rel_credit_en (pwr_rel_credit_en),
+      .pwr_enq_s1_en     (pwr_enq_s1_en),
+      .pwr_rel_s1_en     (pwr_rel_s1_en),
+      .pwr_enq_s2_en     (pwr_enq_s2_en),
+      .pwr_rel_s2_en     (pwr_rel_s2_en),
+      .pwr_enq_s3_en     (pwr_enq_s3_en),
+      .pwr_rel_s3_en     (pwr_rel_s3_en),
+      .pwr_batch_s1_en   (pwr_batch_s1_en),
+      .pwr_batch_s2_en   (pwr_batch_s2_en),
+      .pwr_batch_s3_en   (pwr_batch_s3_en),
+      .pwr_group_en      (pwr_group_en),
+      .pwr_queue_en      (pwr_queue_en),
+      .pwr_in_total_en   (pwr_in_total_en),
+      .pwr_out_total_en  (pwr_out_total_en),
+      .pwr_pool_en       (pwr_pool_en)
   );
 
   // registers
