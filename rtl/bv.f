@@ -1,9 +1,11 @@
 +incdir+rtl/include
 rtl/common/bv_rst_sync.v
 rtl/common/bv_fifo.v
+rtl/common/bv_credit.v
 rtl/common/bv_ram_1r1w.v
 rtl/common/bv_clk_gate.v
 rtl/bv_csr_decode.v
+rtl/bv_csr_reg.v
 rtl/bv_csr_cfg.v
 rtl/bv_csr_live.v
 rtl/bv_csr.v
