@@ -50,27 +50,44 @@ BENCHES = {
 }
 BUILD_NAMES = ("default", "min", "max")
 
-# prints the Verilator lint command of one testbench build, run inside a copy
+# prints the Verilator lint command of one testbench build, run inside a copy. The
+# testbench's own build function is called with cocotb's runner replaced by one that
+# records its arguments, so the lint sees what the test build would compile.
 PROBE = r"""
 import json
 import sys
+from pathlib import Path
+import cocotb_tools.runner
+
 bench, build = sys.argv[1:]
 sys.path[:0] = ["dv", "dv/tests", "dv/unit/commit"]
+seen = {}
+
+
+class Recorder:
+    def build(self, **options):
+        seen.update(options)
+        Path(options["build_dir"]).mkdir(parents=True, exist_ok=True)
+
+
+cocotb_tools.runner.get_runner = lambda name: Recorder()
 if bench == "top":
     from tb import runner as tb
-    sources, includes, defines = tb.build_sources()
-    parameters = tb.BUILDS[build]
 else:
     import test_commit as tb
-    sources, includes = tb.file_list()
-    if tb.CHECKER.exists():
-        sources.append(tb.CHECKER)
-    defines = {}
-    parameters = dict(zip(("NUM_PORTS", "NUM_PRIOS", "NUM_CELLS"), tb.BUILDS[build]))
-command = ["verilator", "--lint-only", "--top-module", tb.TOPLEVEL, "--vpi", "--public-flat-rw"]
-command += list(tb.BUILD_ARGS) + ["--timescale", "1ns/1ps"]
-command += ["-D%s=%s" % item for item in defines.items()] + ["-I%s" % path for path in includes]
-command += ["-G%s=%s" % item for item in parameters.items()] + [str(path) for path in sources]
+tb.build(build)
+for stamp in Path("build").glob("**/build.stamp"):
+    stamp.unlink()
+if not seen:
+    sys.exit("the build function of %s did not reach the runner" % bench)
+command = ["verilator", "--lint-only", "--top-module", seen["hdl_toplevel"], "--vpi", "--public-flat-rw"]
+command += [str(arg) for arg in seen.get("build_args", [])]
+if seen.get("timescale"):
+    command += ["--timescale", "%s/%s" % tuple(seen["timescale"])]
+command += ["-D%s=%s" % item for item in (seen.get("defines") or {}).items()]
+command += ["-I%s" % path for path in seen.get("includes") or []]
+command += ["-G%s=%s" % item for item in (seen.get("parameters") or {}).items()]
+command += [str(path) for path in seen["sources"]]
 print(json.dumps(command))
 """
 
