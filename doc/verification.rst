@@ -1316,15 +1316,15 @@ Running
 
 ``make mutants`` runs ``scripts/mutants.py run`` with ``JOBS`` parallel jobs
 (``UNITS`` limits it to some units, ``--ids`` to some rows). A top-level
-Verilator build of the all-minimum configuration takes about 500 CPU-seconds,
-so one build per row is out of reach and the rows share one build per
-testbench. A run has these steps.
+Verilator build of the all-minimum configuration takes about three minutes on
+two cores, so one build per row is out of reach and the rows share one build
+per testbench. A run has these steps.
 
 #. Every row that stands is applied to its own copy in
    ``build/mutants/<id>/`` and linted by Verilator with the sources,
-   parameters and arguments of its test's own build, which the script reads
-   from the testbench's runner. A warning or error makes the row ``nobuild``.
-   A test whose build does not hold the mutated file is an error.
+   parameters and arguments of its test's own build. The script gets them by
+   calling the testbench's build function with cocotb's runner replaced by one
+   that records its arguments. A warning or error makes the row ``nobuild``.
 #. In the guarded copy ``build/mutants/schema/`` every row that builds is
    written in place as ``((bv_mutant_sel == 16'd<n>) ? (<new>) : (<old>))``
    around the smallest whole operand that holds the change, and every module
@@ -1341,7 +1341,9 @@ testbench. A run has these steps.
    other, because they share a run folder.
 #. An equivalent row runs its eqy script in its copy. Gold is read through
    ``rtl/bv.f`` and gate through ``mutant/bv.f``, the same list with the
-   mutated copy of the row's file in its place.
+   mutated copy of the row's file in its place. A script may cut both sides
+   down to the cone of the register the row changes, and then says why that
+   covers the row.
 
 A row is killed when pytest reports its test case as failed and the test's
 executable exists after the run. A build error is therefore never a kill, and
@@ -1394,44 +1396,48 @@ whole table, when other than 30 rows stand. The results are written to
 Results
 ~~~~~~~
 
-Draw 1 took 30 rows from an earlier state of the RTL. On the RTL of this
+Draw 1 took 30 rows from an earlier state of the RTL. On the RTL of its first
 run, six of them were gone (the address decode had moved to
 ``bv_csr_decode.v``, the headroom return to ``bv_adm_operands.v``, and two
 lines had been rewritten). Six more tied a multi-bit port or signal to a
 one-bit constant, or an output port to a constant, which Verilator rejects
-(``WIDTHEXPAND``, ``PORTSHORT``). Draw 2 added 12 rows, of which two did not
-build for the same reasons, and draw 3 added the last two. Of the 30 rows that
-stand, 15 are control logic and 15 data.
+(``WIDTHEXPAND``, ``PORTSHORT``). Draws 2 and 3 replaced them. The clock-gating
+merge then removed six rows that stood: five in ``bv_csr_cfg.v`` and
+``bv_csr.v``, whose registers became ``bv_csr_reg`` instances, and one whose
+credit count moved to ``bv_credit.v``. Draws 4 to 6 replaced them, and two of
+their rows did not build for the reasons above. Of the 30 rows that stand, 15
+are control logic and 15 data, and none is waived.
 
-The test case of each row is the one that killed it fastest in a run of every
+The test case of each row is the one that killed it fastest in a run of the
 row against every test case of the all-minimum build and of the unit
 testbench's ``min`` build. Kill times within about two seconds of each other
 are within the noise of a shared machine, and among those the test case that
-other rows already use was taken, to save a baseline run. Rows of ``bv_adm``
-and ``bv_acct`` use the unit testbench.
+other rows already use, or that has the shortest baseline, was taken. Rows of
+``bv_adm`` and ``bv_acct`` use the unit testbench.
 
 Three rows survived every test case of that search.
 
 * ``m006`` clamps the EWMA weight at ``>= WEIGHT_MAX`` instead of
   ``> WEIGHT_MAX``, which gives ``WEIGHT_MAX`` either way. It is proved
   equivalent by ``dv/mutants/m006.eqy`` on ``bv_csr_cfg`` at the default
-  build.
+  build, cut to the cone of ``cfg_ewma_weight`` with the shadow register as a
+  free input. The proof fails, as it should, when the clamp is moved to 9.
 * ``m037`` marks a release when the lane's word is below ``p`` instead of at
   most ``p``, which differs only when the two are equal. No test set ``p`` to
   the word itself, so ``test_mark_boundary`` was added, written from the
   marking rule of the interface specification with its expected marks from
   the model.
-* ``m040`` drops the write qualifier of the PFC registers of one port, so the
-  register addressed by the last access reloads its own value merged with the
-  access's strobed bytes in every cycle. Only a read with ``pstrb`` set, which
-  APB4 forbids, or the load of a write before its access completes could show
-  this, and the second is not visible to software. The row is waived. It
-  cannot be proved equivalent either, because the registers do change a
-  cycle earlier.
+* ``m040`` dropped the write qualifier of the PFC registers of one port, so
+  the register addressed by the last access reloaded its own value merged
+  with the access's strobed bytes in every cycle. Only a read with ``pstrb``
+  set, which APB4 forbids, or the load of a write before its access completes
+  could show this, and the second is not visible to software. It could not be
+  proved equivalent either, because the register changes a cycle earlier. It
+  was waived until the clock-gating merge removed its line.
 
 For ``m037`` and ``m040`` the guarded build was checked against builds of each
-mutated design alone (``--alone``), which gave the same results (killed
-after 484 s and survived after 472 s, both including the build).
+mutated design alone (``--alone``, before the clock-gating merge), which gave
+the same results.
 
 .. list-table:: Results of ``taskset -c 0,1 make mutants JOBS=2``
    :header-rows: 1
@@ -1442,72 +1448,54 @@ after 484 s and survived after 472 s, both including the build).
      - Test case
      - Result
      - Seconds
-   * - ``m003``
-     - bv_csr
-     - control
-     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
-     - killed
-     - 4
    * - ``m006``
      - bv_csr
      - control
      - ``m006.eqy``
      - proved
-     - 230
+     - 5
    * - ``m007``
      - bv_csr
      - control
      - ``test_top_apb.py::test_apb_map[min-602]``
      - killed
-     - 7
+     - 5
    * - ``m008``
      - bv_adm
      - control
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 5
+     - 6
    * - ``m010``
      - bv_adm
      - control
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 4
+     - 6
    * - ``m011``
      - bv_pfc
      - control
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 5
-   * - ``m013``
-     - bv_csr
-     - control
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 4
+     - 3
    * - ``m015``
      - bv_acct
      - control
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 5
-   * - ``m016``
-     - bv_top
-     - data
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 5
+     - 7
    * - ``m018``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 4
+     - 5
    * - ``m019``
      - bv_ecn
      - data
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 5
+     - 3
    * - ``m020``
      - bv_adm
      - data
@@ -1519,17 +1507,11 @@ after 484 s and survived after 472 s, both including the build).
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 4
+     - 5
    * - ``m022``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-   * - ``m023``
-     - bv_csr
-     - data
-     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
      - killed
      - 4
    * - ``m024``
@@ -1543,7 +1525,7 @@ after 484 s and survived after 472 s, both including the build).
      - data
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 5
+     - 4
    * - ``m027``
      - bv_adm
      - data
@@ -1561,37 +1543,31 @@ after 484 s and survived after 472 s, both including the build).
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 4
+     - 3
    * - ``m033``
      - bv_pfc
      - data
      - ``test_top_stat.py::test_statistics[min-802]``
      - killed
-     - 4
-   * - ``m034``
-     - bv_csr
-     - control
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 5
+     - 3
    * - ``m035``
      - bv_top
      - control
      - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
      - killed
-     - 5
+     - 4
    * - ``m036``
      - bv_csr
      - data
      - ``test_top_apb.py::test_apb_map[min-602]``
      - killed
-     - 6
+     - 5
    * - ``m037``
      - bv_ecn
      - data
      - ``test_top_mark_boundary.py::test_mark_boundary[min-902]``
      - killed
-     - 4
+     - 3
    * - ``m038``
      - bv_csr
      - control
@@ -1604,30 +1580,59 @@ after 484 s and survived after 472 s, both including the build).
      - ``test_top_stat.py::test_statistics[min-802]``
      - killed
      - 4
-   * - ``m040``
-     - bv_csr
-     - control
-     - ``test_top_apb.py::test_apb_map[min-602]``
-     - survived
-     - 5
    * - ``m043``
      - bv_pwr
      - control
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 3
+     - 4
    * - ``m044``
      - bv_acct
      - control
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
+     - 3
+   * - ``m046``
+     - bv_adm
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 3
+   * - ``m047``
+     - bv_csr
+     - control
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
+     - 4
+   * - ``m048``
+     - bv_stat
+     - control
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
+     - 4
+   * - ``m049``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 3
+   * - ``m050``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m052``
+     - bv_pwr
+     - control
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
      - 4
 
-The run took 14 minutes 26 seconds of wall-clock time with
-``taskset -c 0,1 make mutants JOBS=2`` and exited 0. The rest of the machine
-carried other jobs at the same time (load average about 33 on 8 cores), and
-the run itself used 16 minutes of CPU time, so the two cores were shared. The
-29 lint runs took 193 s. The two Verilator builds then took most of the time,
-the top level 575 s and the unit testbench 195 s, each measured as its first
-baseline run, with the eqy proof of ``m006`` (230 s) beside them. Each kill
-time is the wall-clock time of the whole pytest run, start-up included.
+The run took 6 minutes 17 seconds of wall-clock time with
+``taskset -c 0,1 make mutants JOBS=2`` and exited 0, with 11 minutes 53 seconds
+of CPU time. The rest of the machine carried other jobs at the same time (load
+average about 23 on 8 cores). The 29 lint runs took 123 s. The first baselines,
+which include the builds, took 188 s for the top level and 128 s for the unit
+testbench, and the eqy proof of ``m006`` 5 s. Each kill time is the
+wall-clock time of the whole pytest run, start-up included.
