@@ -32,6 +32,11 @@ $(ELAB): elab-%:
 test:
 	python3 -m pytest -n $(JOBS) dv
 
+.PHONY: formal
+
+formal:
+	$(MAKE) --no-print-directory -f formal/formal.mk -j$(JOBS) formal
+
 mutants:
 	scripts/mutants.py run --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
 

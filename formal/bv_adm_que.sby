@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top bv_adm_que_formal -I rtl/include rtl/bv_adm_que.v bv_adm_que_contract.sv bv_adm_que_formal.sv
+prep -top bv_adm_que_formal
+flatten
+wreduce
+peepopt
+opt -full
+
+[files]
+rtl ../rtl
+bv_adm_que_contract.sv
+bv_adm_que_formal.sv

@@ -1,0 +1,50 @@
+# SymbiYosys proofs, each a .sby file of this folder or one task of it (file.task)
+GRP_TASKS := term0 term1 term3 term4 term5 term6 hdrm0 hdrm1 hdrm2 hdrm3 hdrm4 hdrm5 \
+	hdrm6_0 hdrm6_1 hdrm6_2 hdrm6_3 hdrm7
+
+# longest first, so that two jobs finish close together
+FORMAL_PROOFS := \
+	bv_commit_acct.prove \
+	bv_top_lanes \
+	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
+	bv_adm_rls \
+	bv_pfc_xoff \
+	bv_adm_fwd \
+	bv_adm_que \
+	bv_adm_ret \
+	bv_acct_slots
+
+FORMAL_OUT := build/formal
+FORMAL_TIMEOUT ?= 300
+
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+
+sby_file = $(firstword $(subst ., ,$(1)))
+sby_task = $(word 2,$(subst ., ,$(1)))
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+# every proof runs, then the summary fails the target if one did not pass
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@failed=0; \
+	printf '\n%-22s %-8s %8s\n' proof status seconds; \
+	for proof in $(FORMAL_PROOFS); do \
+	  result=$$(cat $(FORMAL_OUT)/$$proof.result 2>/dev/null || echo "missing -"); \
+	  printf '%-22s %-8s %8s\n' $$proof $$result; \
+	  case "$$result" in PASS*) ;; *) failed=1 ;; esac; \
+	done; \
+	exit $$failed
+
+# a proof passes only when sby reports PASS, so an error, a time-out or an unknown fails
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_OUT)
+	@rm -rf $(FORMAL_OUT)/$* $(FORMAL_OUT)/$*.result
+	@start=$$SECONDS; \
+	status=0; \
+	(cd formal && timeout $(FORMAL_TIMEOUT) sby -f $(call sby_file,$*).sby $(call sby_task,$*) \
+	  -d ../$(FORMAL_OUT)/$*) > $(FORMAL_OUT)/$*.log 2>&1 || status=$$?; \
+	verdict=$$(head -n 1 $(FORMAL_OUT)/$*/status 2>/dev/null | cut -d ' ' -f 1); \
+	if [ $$status -eq 124 ]; then verdict=TIMEOUT; fi; \
+	echo "$${verdict:-ERROR} $$((SECONDS - start))" > $(FORMAL_OUT)/$*.result; \
+	echo "formal: $* $$(cat $(FORMAL_OUT)/$*.result) s"
