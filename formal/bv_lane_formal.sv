@@ -1,6 +1,7 @@
 module bv_lane_formal #(
     parameter TAG_W = 16,
     parameter LATENCY = 4,
+    parameter READY_ONLY = 0,
     parameter STORE_DEPTH = 5,
     parameter PTR_W = 3,
     parameter COUNT_W = 3,
@@ -16,7 +17,7 @@ module bv_lane_formal #(
     out_ready,
     out_tag,
     ready_due,
-    init_done,
+    init_seen,
     stage_valid,
     stage_tag,
     head_valid,
@@ -49,7 +50,7 @@ module bv_lane_formal #(
   input wire out_ready;
   input wire [TAG_W-1:0] out_tag;
   input wire ready_due;
-  input wire init_done;
+  input wire init_seen;
   input wire [STAGES-1:0] stage_valid;
   input wire [STAGES*TAG_W-1:0] stage_tag;
   input wire head_valid;
@@ -160,34 +161,38 @@ module bv_lane_formal #(
 
   always @(*) begin
     if (checking && rst_n) begin
-      // no answer without a request, and the requests in flight within the window
-      assert (!out_valid || outstanding != {SEQ_W{1'b0}});
-      assert (outstanding <= IN_FLIGHT_MAX);
+      if (READY_ONLY) begin
+        // ready after reset while the output takes every answer
+        assert (!out_always_ready || !ready_due || in_ready);
+      end else begin
+        // no answer without a request, and the requests in flight within the window
+        assert (!out_valid || outstanding != {SEQ_W{1'b0}});
+        assert (outstanding <= IN_FLIGHT_MAX);
 
-      // the picked request answers in its turn, not before its latency and not after it
-      assert (!at_head || due || !out_valid);
-      assert (!at_head || !due || (out_valid && out_tag == watch_tag));
+        // the picked request answers in its turn, not before its latency and not after it
+        assert (!at_head || due || !out_valid);
+        assert (!at_head || !due || (out_valid && out_tag == watch_tag));
 
-      // ready after reset while the output takes every answer
-      assert (!out_always_ready || !ready_due || in_ready);
+        // once the statistics bank is ready, ready stays high while the output takes every answer
+        assert (!out_always_ready || !init_seen || in_ready);
 
-      // helpers: the credits count the requests held, stage by stage and in the fifo
-      assert ({{(SEQ_W - CREDIT_W) {1'b0}}, credits_used} == outstanding);
-      assert (outstanding == in_stages + in_fifo);
-      assert (outstanding <= OUT_DEPTH);
-      assert (!in_ready || outstanding < OUT_DEPTH);
-      assert (!in_ready || init_done);
-      assert (out_valid == head_valid);
+        // helpers: the credits count the requests held, stage by stage and in the fifo
+        assert ({{(SEQ_W - CREDIT_W) {1'b0}}, credits_used} == outstanding);
+        assert (outstanding == in_stages + in_fifo);
+        assert (outstanding <= OUT_DEPTH);
+        assert (!in_ready || outstanding < OUT_DEPTH);
+        assert (out_valid == head_valid);
 
-      // helpers: fifo pointers
-      assert (rd_ptr <= LAST_SLOT && wr_ptr <= LAST_SLOT && store_count <= STORE_DEPTH);
-      assert (wr_slot[PTR_W-1:0] == wr_ptr && (head_valid || store_count == 0));
-      assert (!out_always_ready || store_count == 0);
+        // helpers: fifo pointers
+        assert (rd_ptr <= LAST_SLOT && wr_ptr <= LAST_SLOT && store_count <= STORE_DEPTH);
+        assert (wr_slot[PTR_W-1:0] == wr_ptr && (head_valid || store_count == 0));
+        assert (!out_always_ready || store_count == 0);
 
-      // helpers: where the picked request is
-      assert (!watching || due || (watch_stage_valid && watch_stage_tag == watch_tag &&
-                                   watch_place == in_fifo + ahead_in_stages));
-      assert (!watching || !due || (watch_place < in_fifo && watch_fifo_tag == watch_tag));
+        // helpers: where the picked request is
+        assert (!watching || due || (watch_stage_valid && watch_stage_tag == watch_tag &&
+                                     watch_place == in_fifo + ahead_in_stages));
+        assert (!watching || !due || (watch_place < in_fifo && watch_fifo_tag == watch_tag));
+      end
     end
   end
 

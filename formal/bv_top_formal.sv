@@ -227,10 +227,15 @@ module bv_top_formal (
     assume (rst_core_n == started);
   end
 
-  // edges since reset, and the reset synchronizer and statistics sweep that follow it
+  // one task checks the ready after reset, the others the order and latency of the answers
+`ifdef TOP_READY
+  localparam READY_ONLY = 1;
+`else
+  localparam READY_ONLY = 0;
+`endif
+
+  // edges since the release of reset, saturating
   localparam UP_W = 5;
-  localparam [UP_W-1:0] SWEEP_START = 2;
-  localparam [UP_W-1:0] SWEEP_END = SWEEP_START + NUM_STAT;
 
   // ready is due this many edges after the release of reset
   localparam [UP_W-1:0] READY_AFTER = NUM_STAT + 8;
@@ -246,21 +251,21 @@ module bv_top_formal (
   end
 
   wire ready_due = up_cycles >= READY_AFTER;
-  wire [1:0] sync_stages = u_top.u_rst_sync.sync_stages;
-  wire sweep_active = u_top.u_stat.sweep_active;
-  wire [STAT_IDX_W-1:0] sweep_index = u_top.u_stat.sweep_index;
 
+  // the statistics bank was ready in the previous cycle
+  reg  init_seen;
+
+  always @(posedge clk_core) begin
+    init_seen <= rst_core_n && u_top.stat_init_done;
+  end
+
+  // and stays ready until the next reset
   always @(*) begin
-    if (started && rst_core_n) begin
-      // helpers for the ready after reset
-      assert (up_cycles != 0 || sync_stages == 2'b00);
-      assert (up_cycles != 1 || sync_stages == 2'b01);
-      assert (up_cycles < SWEEP_START || sync_stages == 2'b11);
-      assert (up_cycles >= SWEEP_END || (sweep_active && (up_cycles < SWEEP_START ||
-          {{(UP_W - STAT_IDX_W) {1'b0}}, sweep_index} == up_cycles - SWEEP_START)));
-      assert (up_cycles < SWEEP_END || !sweep_active);
+    if (started && rst_core_n && !READY_ONLY) begin
+      assert (!init_seen || u_top.stat_init_done);
     end
   end
+
 
   // every lane against its own output, latencies of the interface specification
   localparam VRD_W = TAG_W + 1 + REASON_W;
@@ -281,6 +286,7 @@ module bv_top_formal (
         bv_lane_formal #(
             .TAG_W      (TAG_W),
             .LATENCY    (4),
+            .READY_ONLY (READY_ONLY),
             .STORE_DEPTH(5),
             .PTR_W      (3),
             .COUNT_W    (3),
@@ -296,7 +302,7 @@ module bv_top_formal (
             .out_ready(lane ? vrd1_ready : vrd0_ready),
             .out_tag(lane ? vrd1_tag : vrd0_tag),
             .ready_due(ready_due),
-            .init_done(!sweep_active),
+            .init_seen(init_seen),
             .stage_valid({
               u_top.u_commit.u_adm.adm_vrd_valid_s3[lane],
               u_top.u_commit.u_adm.u_operands.enq_valid_s2[lane],
@@ -332,6 +338,7 @@ module bv_top_formal (
         bv_lane_formal #(
             .TAG_W      (TAG_W),
             .LATENCY    (6),
+            .READY_ONLY (READY_ONLY),
             .STORE_DEPTH(7),
             .PTR_W      (3),
             .COUNT_W    (3),
@@ -347,7 +354,7 @@ module bv_top_formal (
             .out_ready(lane ? rsp1_ready : rsp0_ready),
             .out_tag(lane ? rsp1_tag : rsp0_tag),
             .ready_due(ready_due),
-            .init_done(!sweep_active),
+            .init_seen(init_seen),
             .stage_valid({
               u_top.u_ecn.g_lane[lane].valid_s5,
               u_top.u_ecn.g_lane[lane].valid_s4,

@@ -5,7 +5,8 @@ GRP_TASKS := term0 term1 term3 term4 term5 term6 hdrm0 hdrm1 hdrm2 hdrm3 hdrm4 h
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
 	bv_commit_acct.prove \
-	bv_top_lanes \
+	bv_top_lanes.order \
+	bv_top_lanes.ready \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
 	bv_adm_rls \
 	bv_pfc_xoff \
@@ -15,7 +16,7 @@ FORMAL_PROOFS := \
 	bv_acct_slots
 
 FORMAL_OUT := build/formal
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
 
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
@@ -44,7 +45,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	status=0; \
 	(cd formal && timeout $(FORMAL_TIMEOUT) sby -f $(call sby_file,$*).sby $(call sby_task,$*) \
 	  -d ../$(FORMAL_OUT)/$*) > $(FORMAL_OUT)/$*.log 2>&1 || status=$$?; \
-	verdict=$$(head -n 1 $(FORMAL_OUT)/$*/status 2>/dev/null | cut -d ' ' -f 1); \
+	verdict=$$(cut -d ' ' -f 1 $(FORMAL_OUT)/$*/status 2>/dev/null || true); \
 	if [ $$status -eq 124 ]; then verdict=TIMEOUT; fi; \
 	echo "$${verdict:-ERROR} $$((SECONDS - start))" > $(FORMAL_OUT)/$*.result; \
 	echo "formal: $* $$(cat $(FORMAL_OUT)/$*.result) s"

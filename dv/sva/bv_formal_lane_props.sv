@@ -6,7 +6,8 @@ module bv_formal_lane_props (
     in_tag,
     out_valid,
     out_ready,
-    out_tag
+    out_tag,
+    init_done
 );
 
   parameter TAG_W = 16;
@@ -27,6 +28,7 @@ module bv_formal_lane_props (
   input out_valid;
   input out_ready;
   input [TAG_W-1:0] out_tag;
+  input init_done;
 
   // flops start random in simulation, so nothing is checked before a reset has been seen
   reg reset_seen;
@@ -51,6 +53,7 @@ module bv_formal_lane_props (
   reg [TIME_W-1:0] now;
   reg out_always_ready;
   reg [TIME_W-1:0] up_cycles;
+  reg init_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,7 +62,9 @@ module bv_formal_lane_props (
       now <= {TIME_W{1'b0}};
       out_always_ready <= 1'b1;
       up_cycles <= {TIME_W{1'b0}};
+      init_seen <= 1'b0;
     end else begin
+      init_seen <= init_done;
       if (accept) begin
         tags[accepted] <= in_tag;
         stamps[accepted] <= now + 1'b1;
@@ -101,6 +106,9 @@ module bv_formal_lane_props (
   assert property (@(posedge clk) disable iff (!checking)
       out_always_ready && up_cycles == READY_AFTER |-> in_ready);
 
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!checking) out_always_ready && init_seen |-> in_ready);
+
 endmodule
 
 bind bv_top bv_formal_lane_props #(
@@ -115,7 +123,8 @@ bind bv_top bv_formal_lane_props #(
     .in_tag   (enq0_tag),
     .out_valid(vrd0_valid),
     .out_ready(vrd0_ready),
-    .out_tag  (vrd0_tag)
+    .out_tag  (vrd0_tag),
+    .init_done(stat_init_done)
 );
 
 bind bv_top bv_formal_lane_props #(
@@ -130,7 +139,8 @@ bind bv_top bv_formal_lane_props #(
     .in_tag   (enq1_tag),
     .out_valid(vrd1_valid),
     .out_ready(vrd1_ready),
-    .out_tag  (vrd1_tag)
+    .out_tag  (vrd1_tag),
+    .init_done(stat_init_done)
 );
 
 bind bv_top bv_formal_lane_props #(
@@ -145,7 +155,8 @@ bind bv_top bv_formal_lane_props #(
     .in_tag   (rel0_tag),
     .out_valid(rsp0_valid),
     .out_ready(rsp0_ready),
-    .out_tag  (rsp0_tag)
+    .out_tag  (rsp0_tag),
+    .init_done(stat_init_done)
 );
 
 bind bv_top bv_formal_lane_props #(
@@ -160,5 +171,6 @@ bind bv_top bv_formal_lane_props #(
     .in_tag   (rel1_tag),
     .out_valid(rsp1_valid),
     .out_ready(rsp1_ready),
-    .out_tag  (rsp1_tag)
+    .out_tag  (rsp1_tag),
+    .init_done(stat_init_done)
 );
