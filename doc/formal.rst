@@ -1,0 +1,326 @@
+Belvedere-TM formal verification
+================================
+
+The proofs run SymbiYosys on bv_pfc, on the commit path (bv_commit, which holds
+bv_adm and bv_acct) and on the request lanes of bv_top. Every harness
+elaborates the design at 2 ports, 2 priorities and ``NUM_CELLS`` = 32, so every
+count is 6 bits wide. Each proof is a ``.sby`` file in ``formal/``, or one task
+of it, and its harness is a module ``formal/bv_*_formal.sv`` written with
+immediate assertions. ``make formal`` runs every proof into ``build/formal/``
+and prints one line per proof with its status and wall time.
+
+A proof passes only when SymbiYosys reports PASS. An error, an unknown result
+of an induction step, a failed assertion or a time-out (``FORMAL_TIMEOUT``,
+600 s per proof) fails the target. ``make formal`` runs as many proofs at once
+as ``make`` has jobs, which is ``nproc`` unless ``JOBS`` is given.
+
+Harnesses
+---------
+
+Every harness drives all inputs of its unit freely in every cycle. Reset is
+asserted in the first cycle only, and registers without reset start from any
+value. Configuration inputs may change in any cycle, so every shrink of a pool,
+a reserve or a limit below its use is covered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Unit
+     - Assumes
+   * - ``bv_pfc_formal``
+     - bv_pfc
+     - nothing beyond reset. Counts, pool use and configuration take any value
+       in every cycle.
+   * - ``bv_commit_formal``
+     - bv_commit
+     - the ingress half of the configuration rule, the proven contracts of the
+       release decision and the slot totals, and the enqueue guarantee below
+   * - ``bv_top_formal``
+     - bv_top
+     - nothing beyond reset. APB accesses, PFC ready and every request and
+       output ready are free.
+   * - leaf and decision-block harnesses
+     - bv_adm_fwd, bv_adm_grp, bv_adm_que, bv_adm_ret, bv_adm_rls, bv_acct
+     - nothing. Each contract holds only inside the input window its caller
+       guarantees, and the caller asserts that window.
+
+The configuration rule is stated on the counts the harness can see. In every
+cycle, the sum over the groups of ``max(reserve, GR)``, plus
+``max(SHARED_POOL_SIZE, US)``, plus ``max(HDRM_POOL_SIZE, UH)``, is at most
+``NUM_CELLS``. Each limit in it is the largest value the limit took in the
+current cycle and the three cycles before, because a batch reads its
+configuration at S0 and charges the counters four cycles later. A shrinking
+limit therefore keeps counting at its old size for three cycles, which is
+slightly stricter than the specification's rule. The egress half of the rule is
+not assumed.
+
+Clock gates
+~~~~~~~~~~~
+
+Every proof reads ``formal/bv_clk_gate_open.v`` in place of the gate of
+``rtl/common``. It defines ``bv_clk_gate`` with ``gclk`` equal to ``clk``, and
+``read_slang --blackboxed-module bv_clk_gate`` makes every instance use it, so
+every gated register clocks in every cycle and loads only under its own
+enable. The proofs therefore cover the logic with every clock enable high, as
+with ``CTRL.CG_FORCE`` set. That a closed gate changes nothing is not proven
+here. It is left to the simulation checks of the clock gating document,
+``a_update_enabled`` and the ``CG_FORCE`` comparison.
+
+A harness connects no ``pwr_*_en`` port of its unit. ``formal/enables.ys``
+ties every such port left undriven to 1 after flattening, so a new enable port
+needs no change to any harness. Changing ``-one`` to ``-anyseq`` in that file
+drives them freely instead. Any other input a harness leaves open is driven
+freely, as ``cfg_cg_force`` of bv_pfc is in ``bv_pfc_xoff``. Inside bv_top the
+enables come from bv_pwr and the units themselves.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Engine and depth
+   * - ``bv_pfc_xoff``
+     - bv_pfc. In every cycle in which an eligible group is at or above its set
+       condition (``GH > 0`` or ``GS > 0`` and ``GS >= TG``), its next XOFF
+       state is set, and ``X`` is set in the next cycle. A group in XOFF stays
+       in it until it falls below the XON level, and a group below the XON
+       level and below its threshold is cleared. An eligible empty group with
+       ``X`` clear stays clear, an ineligible group leaves XOFF after one
+       cycle, ``X`` follows the state rule of the specification exactly, a
+       change of ``X`` is pending and a stalled request stays pending.
+     - abc pdr, unbounded
+   * - ``bv_commit_acct``
+     - bv_commit. Cells are conserved across simultaneous charges and returns.
+       The sums of group counts, queue counts, ingress port totals and egress
+       port totals are equal, each port total equals its groups or queues, and
+       ``US``, ``UH`` and the egress shared use each equal the sum of their
+       per-group or per-queue counts. Every counter moves by exactly the lanes
+       that hit it and stays within 0 to ``NUM_CELLS``, so none underflows. No
+       return is larger than the count it leaves, a release answered with an
+       error changes no counter, and an enqueue that is not admitted charges
+       nothing.
+     - smtbmc yices, k-induction, depth 2, does not finish (see below)
+   * - ``bv_top_lanes.order``
+     - bv_top. Every accepted enqueue gets exactly one verdict and every
+       accepted release exactly one response, in acceptance order per lane. A
+       request's answer is not valid before its latency and is valid with its
+       tag in the cycle its latency ends if every earlier answer of its lane has
+       been taken (after ``n + 4`` for a verdict, after ``n + 6`` for a
+       response). Once the statistics bank is ready it stays ready, and from
+       the cycle after, every request ready stays high while its output has
+       taken every answer.
+     - smtbmc yices, k-induction, depth 3
+   * - ``bv_top_lanes.ready``
+     - bv_top. With every output ready held high since reset, every request
+       ready is high ``NUM_STAT + 8`` edges after the release of reset.
+     - smtbmc yices, bounded, depth 30
+   * - ``bv_adm_rls``
+     - bv_adm_rls gives the count check and the returns of both release lanes
+       of the specification, lane 1 after lane 0.
+     - smtbmc bitwuzla, one step
+   * - ``bv_adm_fwd``
+     - bv_adm_fwd carries base plus returns less charges, modulo 2^13.
+     - smtbmc bitwuzla, one step
+   * - ``bv_adm_ret``
+     - bv_adm_ret gives the count checks and the return order headroom,
+       shared, reserve.
+     - smtbmc bitwuzla, one step
+   * - ``bv_adm_grp``
+     - bv_adm_grp gives the reserve, shared and headroom split, the pool and
+       headroom checks and the shared case of the specification.
+     - smtbmc bitwuzla, one step per task
+   * - ``bv_adm_que``
+     - bv_adm_que gives the queue reserve split and the threshold check.
+     - smtbmc bitwuzla, one step
+   * - ``bv_acct_slots``
+     - every update slot of bv_acct carries the whole change of the counter it
+       targets.
+     - smtbmc yices, one step
+
+A proof of combinational logic runs as a one-step check. The harness has no
+state, so the step covers every input value and the check is complete.
+
+``bv_adm_grp`` is split into tasks, one per output term of its contract, and
+the headroom check further by the shared case, by whether the reserve takes
+part of the packet and, in the pool case with a partial reserve, by its two
+headroom compares. The case of each task is assumed on the block's own
+outputs, and the cases of one term together cover every input. A single query
+over all terms took 446 s of process time, and the tasks take 283 s together.
+
+Commit path
+~~~~~~~~~~~
+
+The admission decisions compare 13-bit rooms kept in carry-save form. The leaf
+blocks (bv_adm_fwd, bv_adm_grp, bv_adm_que and bv_adm_ret), the release
+decision bv_adm_rls and the slot totals of bv_acct are proven equal to
+word-level contracts (``formal/bv_*_contract.sv``, ``bv_adm_rls_spec.sv``). In
+the proof above them, a proven block's outputs are cut with the Yosys
+``cutpoint`` command and its contract is assumed in their place. The cuts are
+taken right after elaboration, before any optimization. Taken after ``prep``,
+Yosys can merge a contract with the logic it replaces, so the assumption
+becomes a constant and the cut net is left free.
+
+The enqueue decision bv_adm_enq is cut in ``bv_commit_acct`` as well, and no
+proof of it runs. In its place the commit-path proof assumes the enqueue
+guarantee: an admitted request is live and answered ``ADMIT``, its reserve,
+shared and headroom parts add up to its length and so do its queue parts, and
+the charges of the batch in S3 leave ``GR``, ``GH``, ``QR``, ``US`` and ``UH``
+at or below the larger of their count and the limit the batch read. The proofs
+of bv_adm_grp and bv_adm_que show the split of one lane for the rooms it is
+given, but the forwarding into those rooms and the second lane are covered by
+no proof. The guarantee is checked in simulation by
+``a_formal_enqueue_split`` and ``a_formal_enqueue_fits`` and by the model
+comparison.
+
+The harness keeps a shadow copy of every counter at the width of the sums. A
+shadow moves by exactly the lanes that hit it, and each counter is asserted
+equal to its shadow. The sums of both views, the port totals and the pools are
+taken over the shadows, and a helper assertion per lane states that the lane
+lands once in each view. With them the solver can reorder the additions, which
+it cannot do through the indexed counter updates. Helper assertions also tie
+the S1 and S2 registers of the release lanes to the counters they read, and the
+contract window of the release decision is asserted.
+
+The induction step of ``bv_commit_acct`` does not finish. On a shared machine
+yices ran 30 minutes at depth 2 without an answer, bitwuzla at depth 2, yices at
+depth 1 and abc pdr were stopped after 5 to 15 minutes without one, and a
+bounded check from reset had not finished step 5 after 15 minutes. The
+proof stays in ``make formal``, where it ends in a time-out and fails the
+target, so conservation and the absence of underflow are not proven. They are
+checked in every simulation by the twins below.
+
+Request lanes
+~~~~~~~~~~~~~
+
+``bv_top_lanes.order`` watches one request per lane, picked by a free input
+when it is accepted, and follows it to its answer. Because any accepted
+request can be picked, the assertions on the picked request hold for every
+request. A sequence number per lane counts accepted requests and taken answers
+modulo 32. Helper assertions state that the lane credits equal the requests in
+flight, that these are the valid stages plus the entries of the output FIFO,
+that the FIFO pointers agree with its count, and where the picked request and
+its tag are for each of its ages. With them the proof is 3-inductive and
+independent of the admission and marking datapaths, which drop out of its cone
+of influence.
+
+``bv_top_lanes.ready`` is bounded. At 2 ports and 2 priorities ``NUM_STAT`` is
+16, so ready is due 24 edges after the release of reset, and depth 30 covers
+the reset synchronizer, the sweep of the statistics bank, the registered ready
+and six cycles after the deadline. That ready stays high after it is shown by
+the unbounded task, so the pair covers every cycle. The bound depends on no
+internal signal of bv_stat.
+
+The read is followed by ``memory_map``, ``splitcells`` and ``simplemap`` of the
+flip-flops, so that the unused payload bits of the FIFO words and of the
+pipeline registers are removed before the model is written.
+
+Concurrent twins
+----------------
+
+Each property has a concurrent twin in a bound checker of ``dv/sva``, which is
+compiled into every top-level Verilator test build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Checker, bound in
+     - Twins
+   * - ``bv_pfc_xoff``
+     - ``bv_formal_pfc_props``, bv_pfc
+     - ``a_formal_xoff_at_threshold``, ``a_formal_xoff_state_at_threshold``,
+       ``a_formal_xoff_held_above_xon``, ``a_formal_xoff_clear_below_xon``,
+       ``a_formal_empty_stays_clear``, ``a_formal_ineligible_leaves``,
+       ``a_formal_xoff_update``, ``a_formal_change_pending``,
+       ``a_formal_stall_pending``
+   * - ``bv_commit_acct``
+     - ``bv_formal_commit_props``, bv_commit
+     - ``a_formal_counts_follow``, ``a_formal_counts_bounded``,
+       ``a_formal_views_equal``, ``a_formal_in_totals_equal``,
+       ``a_formal_out_totals_equal``, ``a_formal_ports_equal``,
+       ``a_formal_pools_equal``, ``a_formal_returns_covered``,
+       ``a_formal_release_rejected_whole``, ``a_formal_drop_charges_nothing``,
+       and for the assumed enqueue guarantee ``a_formal_enqueue_split`` and
+       ``a_formal_enqueue_fits``
+   * - ``bv_top_lanes``
+     - ``bv_formal_lane_props``, bv_top, one instance per lane
+     - ``a_answer_has_request``, ``a_in_flight_window``,
+       ``a_answer_not_early``, ``a_answer_on_time``, ``a_ready_after_reset``,
+       ``a_ready_held``
+
+The simulation twins keep every request in flight rather than one picked
+request. The helper assertions and the contracts of the leaf and
+decision blocks have no concurrent twin.
+
+Results
+-------
+
+The figures below come from one run of ``taskset -c 0,1 make formal`` on a
+machine whose eight cores were shared with other jobs at a load average near
+28, so the wall times are longer than on two idle cores. Process time is the
+CPU time SymbiYosys reports for the proof's own processes. The run took 721 s
+and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
+400 s of process time together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Process time (s)
+     - Wall time (s)
+   * - ``bv_pfc_xoff``
+     - PASS
+     - 7
+     - 10
+   * - ``bv_commit_acct.prove``
+     - time-out
+     - not reported
+     - 600
+   * - ``bv_top_lanes.order``
+     - PASS
+     - 38
+     - 103
+   * - ``bv_top_lanes.ready``
+     - PASS
+     - 15
+     - 43
+   * - ``bv_adm_rls``
+     - PASS
+     - 53
+     - 58
+   * - ``bv_adm_grp``, 17 tasks
+     - PASS
+     - 283
+     - 614
+   * - ``bv_adm_fwd``
+     - PASS
+     - 1
+     - 1
+   * - ``bv_adm_que``
+     - PASS
+     - 1
+     - 3
+   * - ``bv_adm_ret``
+     - PASS
+     - 2
+     - 4
+   * - ``bv_acct_slots``
+     - PASS
+     - 0
+     - 1
+
+The largest ``bv_adm_grp`` tasks are ``hdrm4`` and three of the four ``hdrm6``
+tasks, at 53 to 58 s of process time each.
+
+Known issues
+------------
+
+- ``bv_commit_acct.prove`` ends in a time-out, so ``make formal`` fails and
+  conservation and the absence of underflow in the commit path are not proven.
+- No proof covers bv_adm_enq. The commit-path proof assumes its guarantee.
+- The clock gates are held open, so no proof covers a closed gate.
