@@ -27,6 +27,11 @@ BUILD_ARGS = [
     "-CFLAGS", "-O1",
 ]
 
+# every test leaves line, branch and cover-point counts for make coverage, unless BV_COVERAGE=0
+COVERAGE = os.environ.get("BV_COVERAGE", "1") != "0"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_ROOT = ROOT / "build" / "coverage"
+
 
 def read_file_list(path):
     """Sources, include directories and defines of a .f file, nested lists included."""
@@ -90,6 +95,20 @@ def waiver_config():
     return path
 
 
+def coverage_config():
+    """Coverage off in the bound checkers, whose cover properties still count."""
+    path = BUILD_ROOT / "coverage.vlt"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    text = '`verilator_config\ncoverage_off -file "*/dv/sva/*"\n'
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+    return path
+
+
+def build_args():
+    return BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else [])
+
+
 def build_sources():
     """Sources of rtl/bv.f, every bound checker of dv/sva and the include directory."""
     sources, includes, defines = read_file_list(SOURCE_ROOT / "rtl" / "bv.f")
@@ -97,12 +116,13 @@ def build_sources():
     include_dir = SOURCE_ROOT / "rtl" / "include"
     if include_dir not in includes:
         includes.append(include_dir)
-    return [waiver_config()] + sources + checkers, includes, defines
+    configs = [waiver_config()] + ([coverage_config()] if COVERAGE else [])
+    return configs + sources + checkers, includes, defines
 
 
 def _stamp(sources, includes, defines, parameters):
     digest = hashlib.sha256()
-    for item in BUILD_ARGS + sorted("%s=%s" % kv for kv in parameters.items()) + \
+    for item in build_args() + sorted("%s=%s" % kv for kv in parameters.items()) + \
             sorted("%s=%s" % kv for kv in defines.items()):
         digest.update(item.encode())
     headers = []
@@ -147,7 +167,7 @@ def build(name, waves=False):
                     includes=includes,
                     defines=defines,
                     parameters=parameters,
-                    build_args=BUILD_ARGS,
+                    build_args=build_args(),
                     hdl_toplevel=TOPLEVEL,
                     build_dir=build_dir,
                     timescale=("1ns", "1ps"),
@@ -169,6 +189,13 @@ def run(name, module, testcase, seed, waves=False):
     env = {"BV_BUILD": name, "BV_SEED": str(seed)}
     env.update({"BV_" + key: str(value) for key, value in parameters.items()})
     log_file = test_dir / "sim.log"
+    plusargs = ["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
+    if COVERAGE:
+        coverage_file = COVERAGE_ROOT / "top" / name / ("%s.%s.dat" % (module, testcase))
+        coverage_file.parent.mkdir(parents=True, exist_ok=True)
+        if coverage_file.exists():
+            coverage_file.unlink()
+        plusargs.append("+verilator+coverage+file+%s" % coverage_file)
     try:
         simulator.test(
             test_module=module,
@@ -178,7 +205,7 @@ def run(name, module, testcase, seed, waves=False):
             seed=seed,
             build_dir=build_dir,
             test_dir=test_dir,
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + os.environ.get("BV_PLUSARGS", "").split(),
+            plusargs=plusargs + os.environ.get("BV_PLUSARGS", "").split(),
             extra_env=env,
             waves=waves,
             log_file=log_file,
