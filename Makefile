@@ -17,7 +17,7 @@ export BV_TOP ?= bv_top
 LINT := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 ELAB := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test mutants power synth synth-commit pnr clean $(LINT) $(ELAB)
+.PHONY: lint elab test coverage mutants power synth synth-commit pnr clean $(LINT) $(ELAB)
 
 lint: $(LINT)
 
@@ -29,8 +29,13 @@ elab: $(ELAB)
 $(ELAB): elab-%:
 	scripts/elab.sh $* $(PARAMS_$*)
 
+# every test run leaves its coverage under build/coverage, so an older run is cleared first
 test:
+	rm -rf build/coverage
 	python3 -m pytest -n $(JOBS) dv
+
+coverage:
+	scripts/coverage.py
 
 mutants:
 	scripts/mutants.py run --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
@@ -53,4 +58,4 @@ pnr-%:
 	syn/run_synth.sh pnr min $(PARAMS_min) $*
 
 clean:
-	rm -rf build/lint build/elab build/syn build/mutants
+	rm -rf build/lint build/elab build/syn build/mutants build/coverage
