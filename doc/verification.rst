@@ -1005,3 +1005,338 @@ marking, the EWMA and the LFSR lanes (``bv_ecn``), PFC, the statistics bank
 and the clock enables. Configurations that break the configuration rule are
 not generated, because their behaviour is undefined. These are left to the
 top-level testbench.
+
+Coverage
+--------
+
+Line, branch and cover-point coverage of ``rtl/`` is collected by the
+top-level tests of ``make test`` in the same simulations that check the
+design, and ``make coverage`` only merges and checks the counts. No test runs
+twice for coverage.
+
+Collection
+~~~~~~~~~~
+
+``dv/tb/runner.py`` builds ``bv_top`` with ``--coverage-line`` and
+``--coverage-user``, and each test writes its counts when the simulation ends
+to ``build/coverage/top/<build>/<module>.<test>.dat``. Line coverage is turned
+off in the bound checkers of ``dv/sva`` by a configuration file, while their
+cover properties still count, so the line and branch figures cover ``rtl/``
+alone. ``make test`` deletes ``build/coverage`` before pytest starts, so the
+files of one run never mix with an earlier one. ``BV_COVERAGE=0`` builds
+without coverage for local runs, and such a run leaves no data.
+
+The commit-path unit testbench is built without coverage and adds nothing to
+the figures.
+
+Coverage costs little simulation time, because the Python testbench sets the
+pace. The 450,000-cycle ``test_marking[instantaneous]`` took 777 s with
+coverage and 706 s without (1.10 times), both run side by side on one shared
+machine. Short tests were 1.1 to 1.4 times slower under the same load. The
+build times with and without coverage have not been compared under equal
+load.
+
+Measures
+~~~~~~~~
+
+Counts are merged over the three builds and every instance of a module, so a
+line or branch counts as hit when any test of any build reached it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Counted points
+     - Target
+   * - lines
+     - every source line of a statement in an ``always`` block or a function
+       of ``rtl/``. Continuous assignments carry no line point.
+     - at least 90%
+   * - branches
+     - both arms of every ``if`` and of every ``?:``, including those of
+       continuous assignments, and every arm of an ``if``-``else if`` chain
+       and of a ``case``
+     - at least 90%
+   * - cover points
+     - every SVA cover property of ``dv/sva``, listed below
+     - every one hit
+
+Figures are reported per unit. A unit is a file list of ``rtl/`` (``commit``,
+``csr``, ``ecn``, ``pfc``, ``pwr`` and ``stat``), with the wrappers of
+``rtl/common`` as ``common`` and ``bv_top.v`` as ``top``.
+
+Note that counting starts at time zero. The few edges before the first reset
+act on random register contents, and an arm that they alone reach counts as
+hit. The forward select of ``wb_base`` in ``bv_stat`` is such an arm (see
+the results below).
+
+Checks
+~~~~~~
+
+``make coverage`` runs ``scripts/coverage.py``, which merges every data file
+with ``verilator_coverage``, applies the exclusions and checks the targets.
+It fails when no data file exists, when a data file is older than a file of
+``rtl/`` or ``dv/sva``, when a file cannot be read or parsed, when
+``verilator_coverage`` is missing, when an exclusion matches no point, when a
+cover property has no label, and when a target or a cover point is missed. A
+cover property that is found in the data but not in the table below also
+fails the target, so the table must be kept up to date with the checkers.
+
+Results go to ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``report.txt``
+     - figures per unit, exclusions with their match counts, hits of every
+       cover point, and every uncovered line and branch arm with its source
+   * - ``annotated/``
+     - the sources with the count of every point
+   * - ``coverage.info``
+     - the merged counts in lcov format
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_waivers.txt`` holds every exclusion, one per line: the file, the
+kind (``line``, ``branch``, or ``branch:<arm>`` for one arm), a pattern and the
+reason. The pattern is matched against the whole trimmed source line, with
+``*`` standing for any text and every other character taken literally, and it
+is quoted when it holds spaces. Exclusions therefore follow the code and not
+its line numbers. Arms are named as Verilator names them
+(``if``, ``else``, ``elsif``, ``case``, ``cond_then``, ``cond_else``). An
+excluded point leaves both the count and the total.
+
+Cover points
+~~~~~~~~~~~~
+
+Cover points of the checkers that are bound inside a generate loop or to
+several instances count once for all of them. ``bv_top_cover`` and
+``bv_curve_cover`` (``dv/sva/bv_cover.sv``) hold the cover points of the test
+plans, and the unit checkers hold their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Reached when
+   * - ``c_enq_one_group``
+     - ``bv_top_cover``
+     - both enqueues of a batch go to one group
+   * - ``c_rel_one_queue``
+     - ``bv_top_cover``
+     - both releases of a batch go to one queue
+   * - ``c_enq_rel_one_group``
+     - ``bv_top_cover``
+     - enqueue and release lane 0 of a batch go to one group
+   * - ``c_four_ops_one_flow``
+     - ``bv_top_cover``
+     - all four operations of a batch go to one group and one queue
+   * - ``c_lane1_drop_behind_admit``
+     - ``bv_top_cover``
+     - lane 1 is dropped behind an admitted lane 0 of the same group
+   * - ``c_lane1_admit_behind_drop``
+     - ``bv_top_cover``
+     - lane 1 is admitted behind a dropped lane 0 of the same group
+   * - ``c_drop_thresh``
+     - ``bv_top_cover``
+     - a verdict ``DROP_THRESH``
+   * - ``c_drop_pool``
+     - ``bv_top_cover``
+     - a verdict ``DROP_POOL``
+   * - ``c_drop_hdrm``
+     - ``bv_top_cover``
+     - a verdict ``DROP_HDRM``
+   * - ``c_enq_malformed``
+     - ``bv_top_cover``
+     - a verdict ``MALFORMED``
+   * - ``c_rel_count``
+     - ``bv_top_cover``
+     - a release answered ``COUNT``
+   * - ``c_rel_malformed``
+     - ``bv_top_cover``
+     - a release answered ``MALFORMED``
+   * - ``c_mark_both_lanes``
+     - ``bv_top_cover``
+     - both responses of a batch marked
+   * - ``c_ewma_two_releases``
+     - ``bv_top_cover``
+     - two releases of one batch update the average of one queue
+   * - ``c_commit_meets_enqueues``
+     - ``bv_top_cover``
+     - a commit completes at an edge where both enqueue lanes are accepted
+   * - ``c_shared_pool_cut``
+     - ``bv_top_cover``
+     - a commit leaves the shared pool smaller than its use
+   * - ``c_weight_change``
+     - ``bv_top_cover``
+     - a commit changes the EWMA weight
+   * - ``c_alpha_lowered``
+     - ``bv_top_cover``
+     - a commit lowers the alpha of a queue profile
+   * - ``c_return_hdrm_and_shared``
+     - ``bv_top_cover``
+     - a group returns headroom and shared cells in one cycle
+   * - ``c_xoff_set``, ``c_xoff_cleared``
+     - ``bv_top_cover``
+     - a group enters or leaves XOFF
+   * - ``c_pfc_change_stalled``
+     - ``bv_top_cover``
+     - a PFC payload changes while its stream is held low
+   * - ``c_enq_backpressure``, ``c_rel_backpressure``
+     - ``bv_top_cover``
+     - a request lane is valid and not ready after the statistics bank is
+       cleared
+   * - ``c_apb_wait``
+     - ``bv_top_cover``
+     - an APB access phase with ``pready`` low
+   * - ``c_apb_error``
+     - ``bv_top_cover``
+     - an APB access completes with ``pslverr``
+   * - ``c_apb_partial_strobe``
+     - ``bv_top_cover``
+     - an APB write with some byte strobes off
+   * - ``c_irq``
+     - ``bv_top_cover``
+     - ``irq`` rises
+   * - ``c_reset_under_load``
+     - ``bv_top_cover``
+     - ``rst_core_n`` is low with all four request lanes valid
+   * - ``c_apb_over_reset``
+     - ``bv_top_cover``
+     - ``rst_core_n`` is low with ``psel`` high
+   * - ``c_step_at_knee``
+     - ``bv_curve_cover``
+     - a release sits on the step of a curve with ``K0`` equal to ``K4``
+   * - ``c_segment_starts_full``
+     - ``bv_curve_cover``
+     - a release falls in a segment that starts at ``0xFFFF``
+   * - ``c_slope_saturates``
+     - ``bv_curve_cover``
+     - the shift-add of a segment saturates
+   * - ``c_commit_two_apart``
+     - ``bv_ecn_checker``
+     - two commits two cycles apart
+   * - ``c_mark``
+     - ``bv_ecn_checker``
+     - a response is marked
+   * - ``c_compared_unmarked``
+     - ``bv_ecn_checker``
+     - a compared response is not marked
+   * - ``c_xoff_meets_take``
+     - ``bv_pfc_checker``
+     - an XOFF change meets the take of the pending request
+   * - ``c_expire_while_stalled``
+     - ``bv_pfc_checker``
+     - a refresh timer expires while the stream is held low
+   * - ``c_expire_meets_take``
+     - ``bv_pfc_checker``
+     - a refresh timer expires at a take
+   * - ``c_leave_ineligible``
+     - ``bv_pfc_checker``
+     - a group in XOFF stops being eligible
+   * - ``c_gated``
+     - ``bv_pwr_checker``
+     - a clock group is gated after reset
+   * - ``c_enabled``
+     - ``bv_pwr_checker``
+     - a clock group updates with its enable on
+   * - ``c_read_meets_flush``
+     - ``bv_stat_checker``
+     - an APB statistic read follows a flush of the bank by one cycle
+
+Tests for cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_top_cover.py`` holds directed tests for cover points that no
+other test reaches. Every value is checked by the scoreboard against the
+reference model, as in the other top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - What it checks
+     - Covers
+   * - ``test_directed[commits_two_apart]``
+     - default
+     - random traffic with marking, then four rounds of rotated curves and a
+       new EWMA weight, each committed by two ``COMMIT`` writes with no idle
+       cycle between them. The two commits must complete two edges apart.
+     - ``c_commit_two_apart``
+
+Results
+~~~~~~~
+
+``python3 -m pytest -n 2 dv`` ran the whole suite with coverage in 78 minutes
+on a shared machine, and all 104 tests passed. ``test_top_cover.py`` was added
+after that run started and ran alone on the same sources, so the data holds 43
+top-level test runs. ``make coverage`` then passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``commit``
+     - 222 of 222 (100%)
+     - 163 of 163 (100%)
+   * - ``common``
+     - 20 of 20 (100%)
+     - 33 of 33 (100%)
+   * - ``csr``
+     - 264 of 264 (100%)
+     - 189 of 189 (100%)
+   * - ``ecn``
+     - 50 of 50 (100%)
+     - 43 of 43 (100%)
+   * - ``pfc``
+     - 17 of 17 (100%)
+     - 16 of 16 (100%)
+   * - ``pwr``
+     - 3 of 3 (100%)
+     - 6 of 6 (100%)
+   * - ``stat``
+     - 26 of 26 (100%)
+     - 43 of 44 (97.7%)
+   * - ``top``
+     - 31 of 31 (100%)
+     - 22 of 22 (100%)
+   * - total
+     - 633 of 633 (100%)
+     - 515 of 516 (99.8%)
+   * - total without exclusions
+     - 633 of 633 (100%)
+     - 515 of 520 (99.0%)
+
+Every one of the 43 cover points was hit. ``c_leave_ineligible`` was hit in
+one of its two parameterized copies only, which the target allows.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+
+   * - Code
+     - Arms
+     - Reason
+   * - saturation of ``HDRM_OVF_COUNT``, ``REL_ERR_COUNT`` and
+       ``MALFORMED_COUNT`` in ``bv_csr``
+     - 3
+     - 2^32 events at up to four per cycle, about 10^9 cycles
+   * - saturation of the statistics write-back in ``bv_stat``
+     - 1
+     - 2^32 events at up to two per cycle, about 2 x 10^9 cycles
+
+The one arm left uncovered is the forward of a written bank word in
+``bv_stat`` (``if (fwd_next)``), taken when a bank operation reads the entry
+that the operation of the cycle before writes back. A test reaches it by
+letting one statistic count two events per cycle, unread, until its
+accumulator asks for a flush, and then reading that statistic in the cycle
+right after the flush. The select of ``wb_base`` that uses the forwarded word
+is counted as hit, but only from the random register contents before the
+first reset, so that path has not been exercised either.
+
