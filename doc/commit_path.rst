@@ -30,8 +30,15 @@ interfaces), so ``bv_top`` connects it by name.
        ``cfg_gsel``, ``cfg_qsel``
    * - S0 registers
      - every ``top_enq_*_s0`` and ``top_rel_*_s0`` signal of the contract
+   * - clock enables
+     - ``pwr_enq_s1_en`` to ``pwr_rel_s3_en``, ``pwr_batch_s1_en`` to
+       ``pwr_batch_s3_en``, ``pwr_group_en``, ``pwr_queue_en``,
+       ``pwr_in_total_en``, ``pwr_out_total_en`` and ``pwr_pool_en`` from bv_pwr
    * - outputs
-     - every ``adm_*_s3`` signal and every ``acct_*`` signal of the contract
+     - every ``adm_*_s3`` signal and every ``acct_*`` signal of the contract,
+       and for bv_pwr the lane valids at S1 and S2 (``adm_enq_valid_s1``,
+       ``adm_rel_valid_s1``, ``adm_enq_valid_s2``, ``adm_rel_valid_s2``) and
+       the release lane groups at S3 (``adm_rel_group_s3``)
 
 The configuration is read in S1 from the set active in cycle ``n`` and carried
 with the batch, so ``csr_commit`` is not needed.
@@ -217,6 +224,25 @@ Lane 1 never waits for lane 0:
 The release lanes check ``n`` against both totals, take ``gh`` then ``gs`` then
 ``gr`` and ``qs`` then ``qr``, and use the same two-length scheme for lane 1.
 
+Clock gating
+------------
+
+Each lane has its own clock gates in every stage, enabled by the lane's valid in
+the stage before. The lane's registers in bv_adm and in bv_acct have a gate
+each on the same enable (the S1 registers and the counter prefetch, the S2
+registers and the S2 depth, the S3 registers and both S3 depths). The registers
+that the lanes of a batch share in a stage (the pool rooms, the pair terms and
+the EWMA weight) have one gate per stage, enabled when any lane is valid in the
+stage before. In the counter bank the three counters of a group, the two of a
+queue, each port total and the three pool counters each sit behind their own
+gate, enabled when a lane of the batch at S3 names them. The enables come from
+bv_pwr and are listed in Clock gating (Enables).
+
+Every register keeps its load condition, so a group that is clocked without an
+update holds its value. The valids and the event flags at S3 stay on ``clk``.
+The per-lane registers of a stage are declared in the lane's generate block and
+gathered into the packed buses, so that no bus is written from two clocks.
+
 Assertions
 ----------
 
@@ -246,7 +272,8 @@ registers.
 
 The default build was synthesized with the OpenROAD flow's Yosys synthesis and
 timed with OpenSTA on the unplaced netlist at the slow ASAP7 corner, with ideal
-clocks and 300 ps input and output delays.
+clocks and 300 ps input and output delays. ``BV_ASAP7`` is defined, so every
+``bv_clk_gate`` is an ``ICGx1_ASAP7_75t_R`` (96 of them).
 
 .. list-table::
    :header-rows: 1
@@ -254,14 +281,18 @@ clocks and 300 ps input and output delays.
    * - Clock
      - Worst setup slack
      - S3 loop
+     - Clock-gate enable slack
      - Cells
      - Area
    * - 3.0 ns
-     - +1.02 ns
-     - 1.94 ns
-     - 74,177
-     - 8,790 µm²
+     - +1.04 ns
+     - 1.91 ns
+     - +2.65 ns
+     - 74,960
+     - 8,856 µm²
 
 The worst path starts at the release ``eff`` register, runs through the count
 check of release lane 1 and the end-of-batch depth candidates, and ends at
-``acct_rel_depth_end_s3`` after 1.96 ns.
+``acct_rel_depth_end_s3`` after 1.94 ns. The enables are ports of bv_commit, so
+their paths run from the input delay straight to the ``ENA`` pin of the gate.
+The decode of the group and queue enables in bv_pwr is not part of this run.

@@ -210,6 +210,13 @@ number of cycles after ``csr_commit``.
    * - ``adm_malformed_s3``
      - 4
      - bv_csr, ``{rel1, rel0, enq1, enq0}``
+   * - ``adm_enq_valid_s1``, ``adm_rel_valid_s1``, ``adm_enq_valid_s2``,
+       ``adm_rel_valid_s2``
+     - 2
+     - bv_pwr, the lane valids at S1 and S2
+   * - ``adm_rel_group_s3``
+     - ``2*GIDX_W``
+     - bv_pwr, the group of each release lane at S3
 
 .. list-table:: bv_acct outputs
    :header-rows: 1
@@ -272,6 +279,9 @@ number of cycles after ``csr_commit``.
    * - ``stat_init_done``
      - 1
      - bv_stat to bv_top and bv_csr, the bank sweep after reset has ended
+   * - ``pwr_*_en``, ``pwr_force``
+     -
+     - bv_pwr to the gated units, listed in Clock gating (Enables)
 
 Statistics entries are numbered queue drops ``0`` to ``NQ-1``, queue marks
 ``NQ`` to ``2NQ-1``, group XOFF cycles ``2NQ`` to ``2NQ+NG-1`` and group
@@ -289,6 +299,8 @@ Common pieces
      - two-stage reset synchronizer, asynchronous assertion
    * - ``bv_fifo``
      - synchronous FIFO with optional fall-through when empty
+   * - ``bv_credit``
+     - credit count and registered ready of one request lane
    * - ``bv_ram_1r1w``
      - array wrapper, one read and one write port, registered read
    * - ``bv_clk_gate``

@@ -4,8 +4,8 @@ Clock gating
 Most of the dynamic power of the engine goes into its clock tree, so a register
 group is clocked only in a cycle where an event can land on it. Each gated group
 sits behind its own ``bv_clk_gate``. bv_pwr forms the enables from signals that
-are registers or a short decode of registers, and it never uses a result of the
-commit logic. The registers of a group keep their own load condition, so an
+are registers or a short decode of registers, and from the request and output
+handshakes at the ports of bv_top. It never uses a result of the commit logic. The registers of a group keep their own load condition, so an
 enable only has to be high in every cycle where that condition is true. An
 extra enabled cycle costs power and nothing else.
 
@@ -54,6 +54,27 @@ Ports
      - in
      - 1, ``STAT_IDX_W``
      - bv_csr
+   * - ``top_enq_accept``, ``top_rel_accept``
+     - in
+     - 2
+     - bv_top, a request lane takes a request (valid and ready)
+   * - ``top_enq_ready``, ``top_rel_ready``
+     - in
+     - 2
+     - bv_top, the registered request readies
+   * - ``top_vrd_taken``, ``top_rsp_taken``
+     - in
+     - 2
+     - bv_top, a verdict or response leaves its FIFO
+   * - ``top_enq_valid_s0``, ``top_rel_valid_s0``
+     - in
+     - 2
+     - bv_top, the S0 valids
+   * - ``adm_enq_valid_s1``, ``adm_rel_valid_s1``, ``adm_enq_valid_s2``,
+       ``adm_rel_valid_s2``
+     - in
+     - 2
+     - bv_adm, the lane valids at S1 and S2
    * - ``adm_vrd_valid_s3``
      - in
      - 2
@@ -61,7 +82,11 @@ Ports
    * - ``adm_drop_queue_s3``, ``adm_hovf_group_s3``
      - in
      - ``2*QIDX_W``, ``2*GIDX_W``
-     - bv_adm, read with ``adm_vrd_valid_s3``
+     - bv_adm, the queue and group registers of the enqueue lanes at S3
+   * - ``adm_rel_group_s3``
+     - in
+     - ``2*GIDX_W``
+     - bv_adm, the group registers of the release lanes at S3
    * - ``adm_rel_valid_s3``, ``adm_rel_ect_s3``, ``adm_rel_ecn_en_s3``,
        ``adm_rel_ewma_en_s3``
      - in
@@ -90,7 +115,9 @@ Enables
 Every enable is also high while ``cfg_cg_force`` is set, and from reset up to
 the first edge after its release. The flops behind the gates clear
 asynchronously, but a simulation in which ``rst_n`` starts low sees no reset
-edge, and the running clock then applies the reset.
+edge, and the running clock then applies the reset. The reset term takes
+``rst_n`` itself as well as a flag of bv_pwr that rises at the first edge after
+the release, because the flag starts at a random value too.
 
 .. list-table::
    :header-rows: 1
@@ -143,6 +170,54 @@ edge, and the running clock then applies the reset.
      - 1
      - bv_stat bank and its control
      - ``csr_stat_req`` is high
+   * - ``pwr_force``
+     - 1
+     - entries, head and pointers of the bv_top FIFOs, with the terms under
+       Enable terms inside bv_fifo
+     - only the force and reset terms apply
+   * - ``pwr_enq_s0_en``, ``pwr_rel_s0_en``
+     - 2
+     - S0 payload of request lane ``l``
+     - lane ``l`` accepts a request
+   * - ``pwr_enq_credit_en``, ``pwr_rel_credit_en``
+     - 2
+     - credit count and request ready of lane ``l``
+     - lane ``l`` accepts a request, its output FIFO hands one on, or its
+       ready is low
+   * - ``pwr_enq_s1_en``, ``pwr_rel_s1_en``
+     - 2
+     - S1 registers and counter prefetch of lane ``l``
+     - lane ``l`` is valid at S0
+   * - ``pwr_enq_s2_en``, ``pwr_rel_s2_en``
+     - 2
+     - S2 registers of lane ``l``, and the S2 depth of a release lane
+     - lane ``l`` is valid at S1
+   * - ``pwr_enq_s3_en``, ``pwr_rel_s3_en``
+     - 2
+     - S3 registers of lane ``l``, and the S3 depths of a release lane
+     - lane ``l`` is valid at S2
+   * - ``pwr_batch_s1_en``, ``pwr_batch_s2_en``, ``pwr_batch_s3_en``
+     - 1
+     - registers shared by the lanes of a batch at S1, S2 and S3 (pool rooms,
+       pair terms, EWMA weight)
+     - any of the four lanes is valid in the stage before
+   * - ``pwr_group_en``
+     - ``NG``
+     - ``GR``, ``GS`` and ``GH`` of group ``g``
+     - a lane at S3 is valid and its group register holds ``g``
+   * - ``pwr_queue_en``
+     - ``NQ``
+     - ``QR`` and ``QS`` of queue ``q``
+     - a lane at S3 is valid and its queue register holds ``q``
+   * - ``pwr_in_total_en``, ``pwr_out_total_en``
+     - ``NP``
+     - ingress or egress total of port ``p``
+     - ``pwr_group_en`` or ``pwr_queue_en`` of one of the port's own groups or
+       queues is high
+   * - ``pwr_pool_en``
+     - 1
+     - ``US``, the egress shared use and ``UH``
+     - any lane at S3 is valid
 
 A compare candidate is a valid release with ``ect`` and ``ECN_EN``. It leaves
 out the error code, whose count check is the latest compare of the commit logic,
@@ -151,13 +226,26 @@ error. For the same reason an accumulator of drops is enabled by any enqueue of
 its queue, an accumulator of headroom overflows by any enqueue of its group, and
 an accumulator of marks by any compare candidate of its queue.
 
-Every input is a register: the S3 outputs of bv_adm, ``csr_commit``,
-``csr_stat_req``, ``csr_stat_index`` and ``cfg_cg_force`` of bv_csr,
-``pfc_xoff`` and ``ecn_mark_queue_s5`` (the S5 queue register of bv_ecn). The
-drop queue and overflow group of an enqueue that is neither dropped nor
-overflowed do not matter, because the enable then only has extra cycles.
-bv_pwr keeps its own copies of the release lane valids and compare candidates at
-S4 and S5, and of the two-cycle commit delay.
+The counter sets are enabled by the lanes of the batch at S3, which are the
+update slots of S4. The group and queue registers of a lane load for every valid
+lane, so an enable waits neither for the verdict nor for the count check. A
+dropped enqueue, a release answered with an error and a malformed request (whose
+indices decode to zero) only add enabled cycles. A port total is enabled with
+any set of its own port, because group ``g`` and queue ``q`` belong to port
+``g / NUM_PRIOS`` and ``q / NUM_PRIOS``.
+
+Every input except the accepts and transfers of bv_top is a register: the S1,
+S2 and S3 outputs of bv_adm, ``csr_commit``, ``csr_stat_req``,
+``csr_stat_index`` and ``cfg_cg_force`` of bv_csr, the S0 valids and readies of
+bv_top, ``pfc_xoff`` and ``ecn_mark_queue_s5`` (the S5 queue register of
+bv_ecn). An accept is a request valid at a chip input ANDed with the registered
+ready, and a transfer is an output ready ANDed with the FIFO's head valid. They
+are the load conditions of the S0 and credit registers, and they reach the gate
+through one AND gate after the input delay. The drop queue and overflow group
+of an enqueue that is neither dropped nor overflowed do not matter, because the
+enable then only has extra cycles. bv_pwr keeps its own copies of the release
+lane valids and compare candidates at S4 and S5, and of the two-cycle commit
+delay.
 
 Enable terms inside bv_stat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -179,6 +267,29 @@ terms from its own registers to the enables it receives.
 
 The flush term of the bank gate is the same pointer select that issues the
 flush, so it comes from registers only.
+
+Enable terms inside bv_fifo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write pointer and the head are registers of bv_fifo, so the FIFO forms its
+own enables and takes ``pwr_force`` from bv_pwr. Every entry behind the head has
+its own gate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Enable
+   * - entry ``e``
+     - ``pwr_force``, or ``wr_en`` while the write pointer is at ``e``
+   * - head, pointers and count
+     - ``pwr_force``, ``wr_en``, ``rd_en``, or an entry is stored behind an
+       empty head
+
+The entry enable leaves out the bypass into the head, which depends on
+``rd_en``, so a bypassed write also opens the entry under the pointer. The
+writes are ``adm_vrd_valid_s3`` and ``ecn_rsp_valid_s5``, both registers, and
+``rd_en`` is the transfer of bv_top.
 
 Gated register groups
 ---------------------
@@ -235,9 +346,113 @@ counted.
      - ``u_stat.u_bank_gate``
      - 1
      - 624, 624, 4214, 120
+   * - S0 payload of an enqueue lane
+     - ``g_enq[l].u_s0_gate``
+     - 2
+     - 34, 34, 34, 34
+   * - S0 payload of a release lane
+     - ``g_rel[l].u_s0_gate``
+     - 2
+     - 35, 35, 35, 35
+   * - credit count and ready of an enqueue lane
+     - ``g_enq[l].u_credit.u_gate``
+     - 2
+     - 4, 4, 4, 4
+   * - credit count and ready of a release lane
+     - ``g_rel[l].u_credit.u_gate``
+     - 2
+     - 5, 5, 5, 5
+   * - verdict FIFO entry
+     - ``g_enq[l].u_vrd_fifo.g_slot[e].u_gate``
+     - 10
+     - 20, 20, 20, 20
+   * - verdict FIFO head, pointers and count
+     - ``g_enq[l].u_vrd_fifo.u_ctrl_gate``
+     - 2
+     - 30, 30, 30, 30
+   * - response FIFO entry
+     - ``g_rel[l].u_rsp_fifo.g_slot[e].u_gate``
+     - 14
+     - 19, 19, 19, 19
+   * - response FIFO head, pointers and count
+     - ``g_rel[l].u_rsp_fifo.u_ctrl_gate``
+     - 2
+     - 29, 29, 29, 29
+   * - S1 of an enqueue lane
+     - ``u_commit.u_adm.u_operands.g_enq1[l].u_gate``
+     - 2
+     - 54, 75, 89, 99
+   * - S1 of a release lane
+     - ``u_commit.u_adm.u_operands.g_rel1[l].u_gate``
+     - 2
+     - 34, 34, 42, 46
+   * - counter prefetch of an enqueue lane
+     - ``u_commit.u_acct.g_prefetch[l].u_enq_gate``
+     - 2
+     - 30, 65, 75, 85
+   * - counter prefetch of a release lane
+     - ``u_commit.u_acct.g_prefetch[l].u_rel_gate``
+     - 2
+     - 30, 65, 75, 85
+   * - S1 batch registers
+     - ``u_commit.u_adm.u_operands.u_s1_batch_gate``
+     - 1
+     - 30, 36, 40, 44
+   * - S2 of an enqueue lane
+     - ``u_commit.u_adm.u_operands.g_enq2[l].u_gate``
+     - 2
+     - 103, 103, 111, 115
+   * - S2 of a release lane
+     - ``u_commit.u_adm.u_operands.g_rel2[l].u_gate``
+     - 2
+     - 107, 107, 115, 119
+   * - S2 depth of a release lane
+     - ``u_commit.u_acct.g_depth2[l].u_gate``
+     - 2
+     - 6, 13, 15, 17
+   * - S2 batch registers
+     - ``u_commit.u_adm.u_operands.u_s2_batch_gate``
+     - 1
+     - 48, 48, 48, 48
+   * - S3 of an enqueue lane
+     - ``u_commit.u_adm.g_enq3[l].u_gate``
+     - 2
+     - 61, 61, 69, 73
+   * - S3 of a release lane
+     - ``u_commit.u_adm.g_rel3[l].u_gate``
+     - 2
+     - 65, 65, 73, 77
+   * - S3 depths of a release lane
+     - ``u_commit.u_acct.g_depth3[l].u_gate``
+     - 2
+     - 12, 26, 30, 34
+   * - S3 batch register (EWMA weight)
+     - ``u_commit.u_adm.u_s3_batch_gate``
+     - 1
+     - 4, 4, 4, 4
+   * - counter set of a group
+     - ``u_commit.u_acct.g_group[g].u_gate``
+     - ``NG``
+     - 18, 39, 45, 51
+   * - counter set of a queue
+     - ``u_commit.u_acct.g_queue[q].u_gate``
+     - ``NQ``
+     - 12, 26, 30, 34
+   * - ingress total of a port
+     - ``u_commit.u_acct.g_port[p].u_in_gate``
+     - ``NP``
+     - 6, 13, 15, 17
+   * - egress total of a port
+     - ``u_commit.u_acct.g_port[p].u_out_gate``
+     - ``NP``
+     - 6, 13, 15, 17
+   * - pools
+     - ``u_commit.u_acct.u_pool_gate``
+     - 1
+     - 18, 39, 45, 51
 
-The builds have 4, 4, 32 and 64 queues and 16, 16, 128 and 256 statistics
-entries.
+The builds have 2, 1, 4 and 8 ports, 4, 4, 32 and 64 groups and queues, and 16,
+16, 128 and 256 statistics entries.
 
 The following registers stay on ``clk``.
 
@@ -257,6 +472,22 @@ The following registers stay on ``clk``.
      - reset flag, commit delay, lane valids and compare candidates at S4 and
        S5
      - 11
+   * - bv_top
+     - S0 valid of each request lane
+     - 4
+   * - bv_commit
+     - lane valids at S1 and S2, and at S3 the verdict and release valids,
+       ``eff``, admit and the drop, overflow, count error and malformed flags
+     - 28
+   * - bv_rst_sync
+     - synchronizer stages
+     - 2
+
+A valid or event flag loads in every cycle, because it has to fall at the edge
+after its operation moves on. Behind a gate it would need the enable of its own
+stage as well as that of the stage before, which would keep the gate of the
+whole lane stage open for twice as many cycles to save one or two flops. The
+reset synchronizer has to see every edge to release the reset.
 
 Verification
 ------------
@@ -309,9 +540,48 @@ of that kind in every cycle from the second edge after reset.
    * - ``u_pwr_bank_checker``
      - bv_stat
      - an issue, a write-back, a forward, an acknowledge or a bank write
+   * - ``u_pwr_enq_s0_checker``, ``u_pwr_rel_s0_checker``
+     - bv_top
+     - ``enq_accept``, ``rel_accept``
+   * - ``u_pwr_credit_checker``
+     - bv_credit
+     - an accept, a transfer or a low ready
+   * - ``u_pwr_slot_checker``
+     - bv_fifo
+     - ``slot_wr``, a write into the entry
+   * - ``u_pwr_ctrl_checker``
+     - bv_fifo
+     - a read, a store write, a store read or a bypass
+   * - ``u_pwr_enq_s1_checker``, ``u_pwr_rel_s1_checker``,
+       ``u_pwr_enq_s2_checker``, ``u_pwr_rel_s2_checker``
+     - bv_adm_operands
+     - lane valid in the stage before
+   * - ``u_pwr_batch_s1_checker``, ``u_pwr_batch_s2_checker``
+     - bv_adm_operands
+     - any lane valid in the stage before
+   * - ``u_pwr_enq_s3_checker``, ``u_pwr_rel_s3_checker``,
+       ``u_pwr_batch_s3_checker``
+     - bv_adm
+     - lane valid at S2, any lane valid at S2
+   * - ``u_pwr_enq_prefetch_checker``, ``u_pwr_rel_prefetch_checker``,
+       ``u_pwr_depth_s2_checker``, ``u_pwr_depth_s3_checker``
+     - bv_acct
+     - lane valid at S0, S1 and S2
+   * - ``u_pwr_group_res_checker``, ``u_pwr_group_sh_checker``,
+       ``u_pwr_group_hr_checker``, ``u_pwr_queue_res_checker``,
+       ``u_pwr_queue_sh_checker``
+     - bv_acct
+     - ``group_update``, ``queue_update``, an effective slot on the set
+   * - ``u_pwr_in_total_checker``, ``u_pwr_out_total_checker``,
+       ``u_pwr_pool_checker``
+     - bv_acct
+     - ``in_update``, ``out_update``, ``pool_update``
 
 The bank array itself is not compared, but every bank write is part of the load
-condition. ``dv/power/run.py --compare-force`` runs the same seed with
+condition. The commit-path testbench (``dv/unit/commit``) compiles the same
+checker file with bv_commit alone. There the testbench drives the enables,
+formed from its own record of the lanes in the way bv_pwr forms them, with extra
+enabled cycles at random and forced stretches mixed in. ``dv/power/run.py --compare-force`` runs the same seed with
 ``CG_FORCE`` clear and set and requires the same value on every output of
 bv_top in every cycle. Both runs are also checked against the model.
 
@@ -365,8 +635,9 @@ alone is added to ``SCOPES`` in ``dv/power/load.py``.
 Results
 ~~~~~~~
 
-Seed 1, load 0.1 on every request lane, 20,000 measured cycles. The ``bv_top``
-row includes every unit, and only bv_ecn and bv_stat are gated.
+Seed 1, load 0.1 on every request lane, 20,000 measured cycles. The
+``bv_top own registers`` scope holds the S0 registers, credits and FIFOs of
+bv_top, and the ``bv_top`` row includes every unit.
 
 .. list-table::
    :header-rows: 1
@@ -396,11 +667,23 @@ row includes every unit, and only bv_ecn and bv_stat are gated.
      - 6.59%
      - 33.31%
    * - all-minimum
+     - bv_commit
+     - 1,669
+     - 13.21%
+     - 36.07%
+     - 55.48%
+   * - all-minimum
+     - bv_top own registers
+     - 744
+     - 6.65%
+     - 21.51%
+     - 38.04%
+   * - all-minimum
      - bv_top
      - 7,770
-     - 68.54%
-     - 70.08%
-     - 78.64%
+     - 40.95%
+     - 47.26%
+     - 56.28%
    * - default
      - bv_ecn
      - 2,548
@@ -420,11 +703,23 @@ row includes every unit, and only bv_ecn and bv_stat are gated.
      - 1.68%
      - 54.41%
    * - default
+     - bv_commit
+     - 4,073
+     - 6.26%
+     - 17.28%
+     - 25.19%
+   * - default
+     - bv_top own registers
+     - 744
+     - 6.91%
+     - 22.31%
+     - 34.68%
+   * - default
      - bv_top
      - 16,999
-     - 52.92%
-     - 53.40%
-     - 78.39%
+     - 26.38%
+     - 29.51%
+     - 53.19%
    * - all-maximum
      - bv_ecn
      - 3,564
@@ -443,16 +738,23 @@ row includes every unit, and only bv_ecn and bv_stat are gated.
      - 0.86%
      - 2.93%
      - 5.77%
-   * - all-maximum
-     - bv_top
-     - 20,214
-     - 68.04%
-     - 68.70%
-     - 69.62%
+
+bv_csr and bv_pfc have no gates yet, so the ``bv_top`` rows count their flops
+as always on. They are 36.74% of the all-minimum build and 24.19% of the
+default build, and they keep the whole block above the 15% target. With
+``CG_FORCE`` set, every output of bv_top was the same in every cycle as with the
+gates working (22,275 cycles in the all-minimum build, 22,451 in the default
+build).
+
+Most enabled flops of bv_commit are lane stages, whose gates are open in about
+one cycle of ten at this load. The all-minimum build has only four groups and
+queues and one port, so its counter sets and port totals are enabled far more
+often than in the default build, which puts bv_commit at 13.21% there.
 
 The worst cycle of bv_stat in the all-minimum and default builds is a cycle with
 a bank operation, in which every word of the array is clocked, because
 ``bv_ram_1r1w`` has a single clock. The default build had 57 such cycles out of
 20,000, and outside them the worst cycle of bv_ecn and bv_stat together was
-2.31%. In the all-maximum build the array is a RAM macro. The other units have no
-gates yet, so the ``bv_top`` rows count their flops as always on.
+2.31%. In the all-maximum build the array is a RAM macro. The all-maximum rows
+were measured before bv_commit and bv_top were gated, and that build has not
+been run again, so it has no rows for them or for the whole block.

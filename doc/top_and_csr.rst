@@ -31,17 +31,24 @@ Each of the four request lanes has an S0 register (``top_enq_*_s0`` and
 valid bit clears at the next edge without one. There is no skid buffer, so an
 accepted request is always in S0 in the cycle after its accepting edge, and the
 batch that reaches bv_commit is exactly the set of requests accepted at one
-edge.
+edge. The payload sits behind a clock gate that opens on the accept, and the
+valid bit stays on ``clk_core``.
 
 Lane credits
 ~~~~~~~~~~~~
 
 Every lane has a credit counter that counts operations accepted on the lane and
 not yet taken from its output FIFO. It rises on an accept and falls on an
-output transfer. The request ready is a register, loaded at every edge with
+output transfer. The request ready is a register, loaded with
 ``stat_init_done`` and the condition that the counter, as updated at that
 edge, is below the FIFO depth. An accepted operation therefore always finds a
 free FIFO entry when it arrives, and nothing after S0 ever stalls.
+
+One ``bv_credit`` per lane holds the counter and the ready, with the lane's FIFO
+depth as ``DEPTH``. A high ready cannot change while the counter stands still,
+so the ready is loaded only at an edge with an accept or a transfer, or while
+it is low. Both registers sit behind the module's own clock gate, which bv_pwr
+opens under the same condition.
 
 .. list-table::
    :header-rows: 1
@@ -73,6 +80,11 @@ flop array. A word written while the FIFO is empty, or while the head is being
 taken and the array is empty, goes straight into the head register, so it is
 valid in the cycle after its write edge. The payload outputs come from the head
 register and hold while valid is high and ready is low.
+
+Each array entry has its own clock gate, open in a cycle with a write while the
+write pointer is at the entry. The head, the pointers and the count share one
+gate, open with a write, a read or an entry waiting behind an empty head.
+``gate_force`` opens every gate of the FIFO.
 
 PFC streams
 ~~~~~~~~~~~
@@ -180,10 +192,16 @@ Common pieces
      - two flops, asynchronous assertion
    * - ``bv_fifo``
      - ``WIDTH``, ``DEPTH`` (2 or more), ``FALL_THROUGH``
-     - ``clk``, ``rst_n``, ``wr_en``, ``wr_data``, ``rd_en``, ``rd_data``,
-       ``empty``
+     - ``clk``, ``rst_n``, ``gate_force``, ``wr_en``, ``wr_data``, ``rd_en``,
+       ``rd_data``, ``empty``
      - head register and flop array, ``rd_data`` is the head, no full flag
-       because every user keeps credits
+       because every user keeps credits, a clock gate per entry
+   * - ``bv_credit``
+     - ``DEPTH``
+     - ``clk``, ``rst_n``, ``gate_en``, ``init_done``, ``accept``, ``taken``,
+       ``ready``
+     - credit count and registered ready of one lane, ready while the count
+       after the edge is below ``DEPTH`` and ``init_done`` is high
    * - ``bv_ram_1r1w``
      - ``WIDTH``, ``DEPTH``
      - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``,
