@@ -50,6 +50,14 @@ result fails.
      - pytest, cocotb, Verilator
      - yes
      - the tests' own build folders
+   * - ``make coverage``
+     - verilator_coverage on the data of ``make test``
+     - yes
+     - ``build/coverage/``
+   * - ``make formal``
+     - SymbiYosys
+     - yes
+     - ``build/formal/``
    * - ``make mutants``
      - pytest and eqy on copies of the design
      - yes
@@ -61,7 +69,7 @@ result fails.
    * - ``make pnr``
      - OpenROAD flow
      - no
-     - ``build/syn/*/asap7/belvedere/min/``
+     - ``build/syn/*/asap7/belvedere/min-<unit>/``
    * - ``make gls``
      - OpenROAD flow, Icarus, cocotb
      - no
@@ -119,6 +127,13 @@ Tests
 
 ``make test`` runs ``python3 -m pytest -n $(JOBS) dv``. The cocotb tests build
 their own Verilator models, so the target needs nothing else built first.
+
+Coverage and formal
+-------------------
+
+``make coverage`` merges the coverage data that ``make test`` leaves and checks
+it, and ``make formal`` runs the SymbiYosys proofs. Both are described in
+Belvedere-TM verification (Coverage) and Belvedere-TM formal verification.
 
 Mutants
 -------
@@ -200,10 +215,21 @@ most of it in abc.
 Place and route
 ---------------
 
-``make pnr`` runs the same config through the whole flow on the ``min`` build
-and checks the routed design with the extracted parasitics and propagated
-clocks. It fails unless every net is routed, the router reports no DRC
-violation, and both setup and hold slack are zero or more at the WC and BC
+The all-minimum build synthesizes to about 76,000 cells, past the 40,000 at
+which a layout of the whole block is no longer practical on the flow's
+machines. ``make pnr`` therefore lays out the all-minimum build unit by unit,
+with the same config and SDC for every unit. ``pnr-<unit>`` runs one of them
+(``commit``, ``csr``, ``pfc``, ``ecn``, ``stat`` and ``pwr``), with the unit as
+the top module, its own file list ``rtl/<unit>.f`` and its ports ``clk`` and
+``rst_n`` in place of ``clk_core`` and ``rst_core_n``. The logic that bv_top
+holds itself (reset synchronizer, S0 registers, credits and the verdict and
+response FIFOs) is not laid out. Every port of a unit gets the same input and
+output delays as the ports of bv_top, which is a stand-in for the real
+neighbour of each port.
+
+Each unit's run checks the routed design with the extracted parasitics and
+propagated clocks. It fails unless every net is routed, the router reports no
+DRC violation, and both setup and hold slack are zero or more at the WC and BC
 corners. It runs outside CI.
 
 .. list-table:: Flow settings
