@@ -1391,6 +1391,247 @@ The run also fails when more than two rows are waived or, on a run of the
 whole table, when other than 30 rows stand. The results are written to
 ``build/mutants/results.tsv``.
 
+Results
+~~~~~~~
+
+Draw 1 took 30 rows from an earlier state of the RTL. On the RTL of this
+run, six of them were gone (the address decode had moved to
+``bv_csr_decode.v``, the headroom return to ``bv_adm_operands.v``, and two
+lines had been rewritten). Six more tied a multi-bit port or signal to a
+one-bit constant, or an output port to a constant, which Verilator rejects
+(``WIDTHEXPAND``, ``PORTSHORT``). Draw 2 added 12 rows, of which two did not
+build for the same reasons, and draw 3 added the last two. Of the 30 rows that
+stand, 15 are control logic and 15 data.
+
+The test case of each row is the one that killed it fastest in a run of every
+row against every test case of the all-minimum build and of the unit
+testbench's ``min`` build. Kill times within about two seconds of each other
+are within the noise of a shared machine, and among those the test case that
+other rows already use was taken, to save a baseline run. Rows of ``bv_adm``
+and ``bv_acct`` use the unit testbench.
+
+Three rows survived every test case of that search.
+
+* ``m006`` clamps the EWMA weight at ``>= WEIGHT_MAX`` instead of
+  ``> WEIGHT_MAX``, which gives ``WEIGHT_MAX`` either way. It is proved
+  equivalent by ``dv/mutants/m006.eqy`` on ``bv_csr_cfg`` at the default
+  build.
+* ``m037`` marks a release when the lane's word is below ``p`` instead of at
+  most ``p``, which differs only when the two are equal. No test set ``p`` to
+  the word itself, so ``test_mark_boundary`` was added, written from the
+  marking rule of the interface specification with its expected marks from
+  the model.
+* ``m040`` drops the write qualifier of the PFC registers of one port, so the
+  register addressed by the last access reloads its own value merged with the
+  access's strobed bytes in every cycle. Only a read with ``pstrb`` set, which
+  APB4 forbids, or the load of a write before its access completes could show
+  this, and the second is not visible to software. The row is waived. It
+  cannot be proved equivalent either, because the registers do change a
+  cycle earlier.
+
+For ``m037`` and ``m040`` the guarded build was checked against builds of each
+mutated design alone (``--alone``), which gave the same results (killed
+after 484 s and survived after 472 s, both including the build).
+
+.. list-table:: Results of ``taskset -c 0,1 make mutants JOBS=2``
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Test case
+     - Result
+     - Seconds
+   * - ``m003``
+     - bv_csr
+     - control
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
+     - 4
+   * - ``m006``
+     - bv_csr
+     - control
+     - ``m006.eqy``
+     - proved
+     - 230
+   * - ``m007``
+     - bv_csr
+     - control
+     - ``test_top_apb.py::test_apb_map[min-602]``
+     - killed
+     - 7
+   * - ``m008``
+     - bv_adm
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 5
+   * - ``m010``
+     - bv_adm
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m011``
+     - bv_pfc
+     - control
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m013``
+     - bv_csr
+     - control
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 4
+   * - ``m015``
+     - bv_acct
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 5
+   * - ``m016``
+     - bv_top
+     - data
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m018``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m019``
+     - bv_ecn
+     - data
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m020``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 6
+   * - ``m021``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m022``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m023``
+     - bv_csr
+     - data
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
+     - 4
+   * - ``m024``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m026``
+     - bv_csr
+     - data
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m027``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m031``
+     - bv_stat
+     - data
+     - ``test_top_apb.py::test_apb_map[min-602]``
+     - killed
+     - 4
+   * - ``m032``
+     - bv_adm
+     - data
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+   * - ``m033``
+     - bv_pfc
+     - data
+     - ``test_top_stat.py::test_statistics[min-802]``
+     - killed
+     - 4
+   * - ``m034``
+     - bv_csr
+     - control
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 5
+   * - ``m035``
+     - bv_top
+     - control
+     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
+     - killed
+     - 5
+   * - ``m036``
+     - bv_csr
+     - data
+     - ``test_top_apb.py::test_apb_map[min-602]``
+     - killed
+     - 6
+   * - ``m037``
+     - bv_ecn
+     - data
+     - ``test_top_mark_boundary.py::test_mark_boundary[min-902]``
+     - killed
+     - 4
+   * - ``m038``
+     - bv_csr
+     - control
+     - ``test_top_random.py::test_random_lossy[min-102]``
+     - killed
+     - 4
+   * - ``m039``
+     - bv_pfc
+     - control
+     - ``test_top_stat.py::test_statistics[min-802]``
+     - killed
+     - 4
+   * - ``m040``
+     - bv_csr
+     - control
+     - ``test_top_apb.py::test_apb_map[min-602]``
+     - survived
+     - 5
+   * - ``m043``
+     - bv_pwr
+     - control
+     - ``test_top_random.py::test_reset_under_load[min-302]``
+     - killed
+     - 3
+   * - ``m044``
+     - bv_acct
+     - control
+     - ``test_commit.py::test_commit[min-reset_under_traffic]``
+     - killed
+     - 4
+
+The run took 14 minutes 26 seconds of wall-clock time with
+``taskset -c 0,1 make mutants JOBS=2`` and exited 0. The rest of the machine
+carried other jobs at the same time (load average about 33 on 8 cores), and
+the run itself used 16 minutes of CPU time, so the two cores were shared. The
+29 lint runs took 193 s. The two Verilator builds then took most of the time,
+the top level 575 s and the unit testbench 195 s, each measured as its first
+baseline run, with the eqy proof of ``m006`` (230 s) beside them. Each kill
+time is the wall-clock time of the whole pytest run, start-up included.
+
 Coverage
 --------
 
@@ -1656,244 +1897,6 @@ reference model, as in the other top-level tests.
 
 Results
 ~~~~~~~
-
-Draw 1 took 30 rows from an earlier state of the RTL. On the RTL of this
-run, six of them were gone (the address decode had moved to
-``bv_csr_decode.v``, the headroom return to ``bv_adm_operands.v``, and two
-lines had been rewritten). Six more tied a multi-bit port or signal to a
-one-bit constant, or an output port to a constant, which Verilator rejects
-(``WIDTHEXPAND``, ``PORTSHORT``). Draw 2 added 12 rows, of which two did not
-build for the same reasons, and draw 3 added the last two. Of the 30 rows that
-stand, 15 are control logic and 15 data.
-
-The test case of each row is the one that killed it fastest in a run of every
-row against every test case of the all-minimum build and of the unit
-testbench's ``min`` build. Kill times within about two seconds of each other
-are within the noise of a shared machine, and among those the test case that
-other rows already use was taken, to save a baseline run. Rows of ``bv_adm``
-and ``bv_acct`` use the unit testbench.
-
-Three rows survived every test case of that search.
-
-* ``m006`` clamps the EWMA weight at ``>= WEIGHT_MAX`` instead of
-  ``> WEIGHT_MAX``, which gives ``WEIGHT_MAX`` either way. It is proved
-  equivalent by ``dv/mutants/m006.eqy`` on ``bv_csr_cfg`` at the default
-  build.
-* ``m037`` marks a release when the lane's word is below ``p`` instead of at
-  most ``p``, which differs only when the two are equal. No test set ``p`` to
-  the word itself, so ``test_mark_boundary`` was added, written from the
-  marking rule of the interface specification with its expected marks from
-  the model.
-* ``m040`` drops the write qualifier of the PFC registers of one port, so the
-  register addressed by the last access reloads its own value merged with the
-  access's strobed bytes in every cycle. Only a read with ``pstrb`` set, which
-  APB4 forbids, or the load of a write before its access completes could show
-  this, and the second is not visible to software. The row is waived. It
-  cannot be proved equivalent either, because the registers do change a
-  cycle earlier.
-
-For ``m037`` and ``m040`` the guarded build was checked against builds of each
-mutated design alone (``--alone``), which gave the same results (killed
-after 484 s and survived after 472 s, both including the build).
-
-.. list-table:: Results of ``taskset -c 0,1 make mutants JOBS=2``
-   :header-rows: 1
-
-   * - Row
-     - Unit
-     - Class
-     - Test case
-     - Result
-     - Seconds
-   * - ``m003``
-     - bv_csr
-     - control
-     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
-     - killed
-     - 4
-   * - ``m006``
-     - bv_csr
-     - control
-     - ``m006.eqy``
-     - proved
-     - 230
-   * - ``m007``
-     - bv_csr
-     - control
-     - ``test_top_apb.py::test_apb_map[min-602]``
-     - killed
-     - 7
-   * - ``m008``
-     - bv_adm
-     - control
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 5
-   * - ``m010``
-     - bv_adm
-     - control
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-   * - ``m011``
-     - bv_pfc
-     - control
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 5
-   * - ``m013``
-     - bv_csr
-     - control
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 4
-   * - ``m015``
-     - bv_acct
-     - control
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 5
-   * - ``m016``
-     - bv_top
-     - data
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 5
-   * - ``m018``
-     - bv_adm
-     - data
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-   * - ``m019``
-     - bv_ecn
-     - data
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 5
-   * - ``m020``
-     - bv_adm
-     - data
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 6
-   * - ``m021``
-     - bv_adm
-     - data
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-   * - ``m022``
-     - bv_adm
-     - data
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-   * - ``m023``
-     - bv_csr
-     - data
-     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
-     - killed
-     - 4
-   * - ``m024``
-     - bv_adm
-     - data
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-   * - ``m026``
-     - bv_csr
-     - data
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 5
-   * - ``m027``
-     - bv_adm
-     - data
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-   * - ``m031``
-     - bv_stat
-     - data
-     - ``test_top_apb.py::test_apb_map[min-602]``
-     - killed
-     - 4
-   * - ``m032``
-     - bv_adm
-     - data
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-   * - ``m033``
-     - bv_pfc
-     - data
-     - ``test_top_stat.py::test_statistics[min-802]``
-     - killed
-     - 4
-   * - ``m034``
-     - bv_csr
-     - control
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 5
-   * - ``m035``
-     - bv_top
-     - control
-     - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
-     - killed
-     - 5
-   * - ``m036``
-     - bv_csr
-     - data
-     - ``test_top_apb.py::test_apb_map[min-602]``
-     - killed
-     - 6
-   * - ``m037``
-     - bv_ecn
-     - data
-     - ``test_top_mark_boundary.py::test_mark_boundary[min-902]``
-     - killed
-     - 4
-   * - ``m038``
-     - bv_csr
-     - control
-     - ``test_top_random.py::test_random_lossy[min-102]``
-     - killed
-     - 4
-   * - ``m039``
-     - bv_pfc
-     - control
-     - ``test_top_stat.py::test_statistics[min-802]``
-     - killed
-     - 4
-   * - ``m040``
-     - bv_csr
-     - control
-     - ``test_top_apb.py::test_apb_map[min-602]``
-     - survived
-     - 5
-   * - ``m043``
-     - bv_pwr
-     - control
-     - ``test_top_random.py::test_reset_under_load[min-302]``
-     - killed
-     - 3
-   * - ``m044``
-     - bv_acct
-     - control
-     - ``test_commit.py::test_commit[min-reset_under_traffic]``
-     - killed
-     - 4
-
-The run took 14 minutes 26 seconds of wall-clock time with
-``taskset -c 0,1 make mutants JOBS=2`` and exited 0. The rest of the machine
-carried other jobs at the same time (load average about 33 on 8 cores), and
-the run itself used 16 minutes of CPU time, so the two cores were shared. The
-29 lint runs took 193 s. The two Verilator builds then took most of the time,
-the top level 575 s and the unit testbench 195 s, each measured as its first
-baseline run, with the eqy proof of ``m006`` (230 s) beside them. Each kill
-time is the wall-clock time of the whole pytest run, start-up included.
 
 ``python3 -m pytest -n 2 dv`` ran the whole suite with coverage in 78 minutes
 on a shared machine, and all 104 tests passed. ``test_top_cover.py`` was added
