@@ -1316,7 +1316,7 @@ Running
 
 ``make mutants`` runs ``scripts/mutants.py run`` with ``JOBS`` parallel jobs
 (``UNITS`` limits it to some units, ``--ids`` to some rows). A top-level
-Verilator build of the all-minimum configuration takes about three minutes on
+Verilator build of the all-minimum configuration takes three to four minutes on
 two cores, so one build per row is out of reach and the rows share one build
 per testbench. A run has these steps.
 
@@ -1453,7 +1453,7 @@ the same results.
      - control
      - ``m006.eqy``
      - proved
-     - 5
+     - 4
    * - ``m007``
      - bv_csr
      - control
@@ -1465,79 +1465,79 @@ the same results.
      - control
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 6
+     - 3
    * - ``m010``
      - bv_adm
      - control
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 6
+     - 3
    * - ``m011``
      - bv_pfc
      - control
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 3
+     - 2
    * - ``m015``
      - bv_acct
      - control
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 7
+     - 4
    * - ``m018``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 5
+     - 3
    * - ``m019``
      - bv_ecn
      - data
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 3
+     - 2
    * - ``m020``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 6
+     - 5
    * - ``m021``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 5
+     - 3
    * - ``m022``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 4
+     - 3
    * - ``m024``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 4
+     - 3
    * - ``m026``
      - bv_csr
      - data
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 4
+     - 2
    * - ``m027``
      - bv_adm
      - data
      - ``test_commit.py::test_commit[min-reset_under_traffic]``
      - killed
-     - 4
+     - 3
    * - ``m031``
      - bv_stat
      - data
      - ``test_top_apb.py::test_apb_map[min-602]``
      - killed
-     - 4
+     - 2
    * - ``m032``
      - bv_adm
      - data
@@ -1549,19 +1549,19 @@ the same results.
      - data
      - ``test_top_stat.py::test_statistics[min-802]``
      - killed
-     - 3
+     - 2
    * - ``m035``
      - bv_top
      - control
      - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
      - killed
-     - 4
+     - 2
    * - ``m036``
      - bv_csr
      - data
      - ``test_top_apb.py::test_apb_map[min-602]``
      - killed
-     - 5
+     - 4
    * - ``m037``
      - bv_ecn
      - data
@@ -1573,19 +1573,19 @@ the same results.
      - control
      - ``test_top_random.py::test_random_lossy[min-102]``
      - killed
-     - 4
+     - 3
    * - ``m039``
      - bv_pfc
      - control
      - ``test_top_stat.py::test_statistics[min-802]``
      - killed
-     - 4
+     - 2
    * - ``m043``
      - bv_pwr
      - control
      - ``test_top_random.py::test_reset_under_load[min-302]``
      - killed
-     - 4
+     - 2
    * - ``m044``
      - bv_acct
      - control
@@ -1603,13 +1603,13 @@ the same results.
      - control
      - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
      - killed
-     - 4
+     - 3
    * - ``m048``
      - bv_stat
      - control
      - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
      - killed
-     - 4
+     - 3
    * - ``m049``
      - bv_adm
      - data
@@ -1627,15 +1627,16 @@ the same results.
      - control
      - ``test_top_accounting.py::test_directed[reasons_and_errors-min]``
      - killed
-     - 4
+     - 2
 
-The run took 6 minutes 17 seconds of wall-clock time with
-``taskset -c 0,1 make mutants JOBS=2`` and exited 0, with 11 minutes 53 seconds
+The run took 7 minutes 4 seconds of wall-clock time with
+``taskset -c 0,1 make mutants JOBS=2`` and exited 0, with 12 minutes 37 seconds
 of CPU time. The rest of the machine carried other jobs at the same time (load
-average about 23 on 8 cores). The 29 lint runs took 123 s. The first baselines,
-which include the builds, took 188 s for the top level and 128 s for the unit
-testbench, and the eqy proof of ``m006`` 5 s. Each kill time is the
-wall-clock time of the whole pytest run, start-up included.
+average about 25 on 8 cores). The test builds collect coverage, as in
+``make test``. The 29 lint runs took 138 s. The first baselines, which include
+the builds, took 215 s for the top level and 120 s for the unit testbench, and
+the eqy proof of ``m006`` 4 s. Each kill time is the wall-clock time of the
+whole pytest run, start-up included.
 
 Coverage
 --------
