@@ -1316,9 +1316,9 @@ Running
 
 ``make mutants`` runs ``scripts/mutants.py run`` with ``JOBS`` parallel jobs
 (``UNITS`` limits it to some units, ``--ids`` to some rows). A top-level
-Verilator build of the all-minimum configuration takes three to four minutes on
-two cores, so one build per row is out of reach and the rows share one build
-per testbench. A run has these steps.
+Verilator build of the all-minimum configuration takes three to four minutes
+on two cores, so one build per row is out of reach and the rows share one
+build per testbench. A run has these steps.
 
 #. Every row that stands is applied to its own copy in
    ``build/mutants/<id>/`` and linted by Verilator with the sources,
