@@ -867,10 +867,121 @@ The same measurement runs under ``make test`` from ``dv/tests/test_top_power.py`
        set, both runs matching the model
 
 The gated run of the default build is made once per pytest run and shared by
-both tests. ``test_enabled_fraction`` fails on every build today and is listed
-in ``dv/known_issues.txt``.
+both tests.
 
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+Seed 1, load 0.1 on every request lane, 20,000 measured cycles, measured by
+``python3 dv/power/run.py`` (``--compare-force`` on the default build) with
+every unit gated. ``test_enabled_fraction`` runs the same measurement in
+``make test``. The ``bv_top`` row holds every flop of the block, and the
+``bv_top own registers`` scope holds the S0 registers, credits and FIFOs of
+bv_top. The 60 flops that stay on ``clk`` in the default build count as enabled
+in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Scope
+     - Flops
+     - Mean
+     - 99th percentile
+     - Worst cycle
+   * - all-minimum
+     - bv_ecn
+     - 1,744
+     - 1.59%
+     - 7.57%
+     - 13.42%
+   * - all-minimum
+     - bv_stat
+     - 741
+     - 1.26%
+     - 4.45%
+     - 22.00%
+   * - all-minimum
+     - bv_commit
+     - 1,669
+     - 13.21%
+     - 36.07%
+     - 55.48%
+   * - all-minimum
+     - bv_top own registers
+     - 744
+     - 6.65%
+     - 21.51%
+     - 38.04%
+   * - all-minimum
+     - bv_csr
+     - 2,784
+     - 0.16%
+     - 0.54%
+     - 2.69%
+   * - all-minimum
+     - bv_pfc
+     - 73
+     - 4.80%
+     - 9.59%
+     - 31.51%
+   * - all-minimum
+     - bv_top
+     - 7,768
+     - 4.22%
+     - 10.00%
+     - 14.64%
+   * - default
+     - bv_ecn
+     - 2,548
+     - 0.88%
+     - 4.00%
+     - 6.67%
+   * - default
+     - bv_stat
+     - 5,502
+     - 0.23%
+     - 0.87%
+     - 2.84%
+   * - default
+     - bv_commit
+     - 4,073
+     - 6.26%
+     - 17.28%
+     - 25.19%
+   * - default
+     - bv_top own registers
+     - 744
+     - 6.91%
+     - 22.31%
+     - 34.68%
+   * - default
+     - bv_csr
+     - 3,537
+     - 0.12%
+     - 0.11%
+     - 2.21%
+   * - default
+     - bv_pfc
+     - 577
+     - 1.54%
+     - 3.64%
+     - 4.33%
+   * - default
+     - bv_top
+     - 16,994
+     - 2.16%
+     - 5.10%
+     - 7.54%
+
+With ``CG_FORCE`` set, every output of bv_top was the same in every cycle as
+with the gates working, in all 22,451 cycles of the default run. The all-maximum build has not been
+measured since every unit was gated.
+
+Most enabled flops of bv_commit are lane stages, whose gates are open in about
+one cycle of ten at this load. The all-minimum build has only four groups and
+queues and one port, so its counter sets and port totals are enabled far more
+often than in the default build, which puts bv_commit at 13.21% there. The
+worst cycle of bv_stat fell from 77.31% to 2.84% in the default build and from
+88.72% to 22.00% in the all-minimum build once a bank write clocked only the
+word it lands on.

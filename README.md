@@ -13,7 +13,8 @@ scheduler and the MACs sit outside it.
      |        |                                            |
  +---v--------v---+        active configuration     +------v------+
  | bv_top  S0     |<--------------------------------+   bv_csr    +--> irq
- +---+--------+---+                                 +--+---^---^--+
+ | credits, FIFOs |                                 +--+---^---^--+
+ +---+--------+---+                                    |   |   |
      |        |                                        |   |   |
  +---v--------v------------------+   values    +-------v---+   |
  |          bv_commit            +------------>+  bv_pfc   +---+----> pfc[p]
@@ -26,14 +27,15 @@ scheduler and the MACs sit outside it.
   vrd0/1               |  S4-S6    |  events   |  bank     |
                        +-----+-----+           +-----------+
                              |
-                      response FIFOs            bv_pwr: clock enables
+                      response FIFOs     bv_pwr: clock enables of every unit
                           rsp0/1
 ```
 
 ## Features
 
 - Two enqueue verdicts and two releases accepted in every cycle, with no stall
-  after acceptance and a request-to-verdict latency of 5 cycles.
+  after acceptance, a request-to-verdict latency of 5 cycles and a
+  request-to-response latency of 7.
 - Two-view accounting: each packet is charged to its ingress group (reserve,
   shared pool, headroom) and to its egress queue (reserve, shared), and a
   release returns cells in the reverse order.
@@ -46,31 +48,41 @@ scheduler and the MACs sit outside it.
   overflow statistics, clear-on-read.
 - APB4 registers with shadow and active sets committed atomically, and a C
   register header generated from the same include file
-  (`include/bv_regs.h`).
+  (`include/bv_regs.h`, by `scripts/gen_regs_h.py`).
+- Clock gating of every unit: each lane stage, counter set, FIFO entry, CSR
+  register, PFC timer, EWMA, LFSR lane, statistics accumulator and bank word
+  sits behind its own `bv_clk_gate`, with `CTRL.CG_FORCE` forcing every enable
+  on.
 - Build parameters `NUM_PORTS` (1 to 8), `NUM_PRIOS` (4 to 8) and `NUM_CELLS`
   (4,096 to 65,536). The shipped builds are the default (4, 8, 16384), the
   all-minimum (1, 4, 4096) and the all-maximum (8, 8, 65536).
 
 The behaviour at the ports and registers is specified in
 `doc/interface.rst`. The units and their signals are in
-`doc/microarchitecture.rst` and the unit documents beside it.
+`doc/microarchitecture.rst` and the unit documents beside it. Verification is
+described in `doc/verification.rst`, `doc/formal.rst` and `doc/power.rst`, and
+the synthesis, layout and gate-level runs in `doc/signoff.rst`.
 
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang,
-Python 3.11 with cocotb 2.1.0, pytest and NumPy, and the OpenROAD flow with
-the ASAP7 platform. `.ci/run` installs the Python packages and runs the CI
-targets.
+SymbiYosys and eqy, Icarus Verilog 13, Python 3.11 with cocotb 2.1.0, pytest
+and NumPy, and the OpenROAD flow with the ASAP7 platform. `.ci/run` installs
+the Python packages and runs the CI targets.
 
-| Command | What it does |
-|---|---|
-| `make test` | unit and top-level tests (pytest, cocotb on Verilator, bound SVA checkers on); this is the test command |
-| `make lint` | Verilator `-Wall` and slang on the three shipped builds |
-| `make elab` | Yosys elaboration of the three builds, failing on latches outside the clock gate, loops, undriven and multiply driven nets |
-| `make mutants` | runs the mutant table of `dv/mutants/mutants.tsv` |
-| `make synth` | OpenROAD flow synthesis of the default build and OpenSTA at the slow corner |
-| `make synth-commit` | the same for the commit path alone |
-| `make pnr` | the flow to a routed layout, outside CI |
+| Command | What it does | In CI |
+|---|---|---|
+| `make test` | unit and top-level tests (pytest, cocotb on Verilator, bound SVA checkers on), collecting coverage; this is the test command | yes |
+| `make lint` | Verilator `-Wall` and slang on the three shipped builds | yes |
+| `make elab` | Yosys elaboration of the three builds, failing on latches outside the clock gate, loops, undriven and multiply driven nets | yes |
+| `make coverage` | merges the coverage of `make test` and checks lines, branches and cover points | yes |
+| `make formal` | SymbiYosys proofs at 2 ports, 2 priorities and 6-bit counters | yes |
+| `make mutants` | runs the table of deliberate test bugs in `dv/mutants/mutants.tsv` | yes |
+| `make power` | enabled-flop fraction at 10% load with the CG_FORCE comparison (also inside `make test`) | no |
+| `make synth` | OpenROAD flow synthesis of the default build, OpenSTA at the slow corner, cells per unit | no |
+| `make synth-commit` | the same for the commit path alone | no |
+| `make pnr` | the all-minimum build laid out unit by unit (`pnr-commit`, `pnr-csr`, `pnr-pfc`, `pnr-ecn`, `pnr-stat`, `pnr-pwr`) | no |
+| `make gls` | the synthesized all-minimum netlist in Icarus, from X and with top-level traffic | no |
 
 ## Measured results
 
@@ -79,46 +91,65 @@ by the make target named beside it.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| request to verdict | at most 6 cycles | 5 cycles, response 7, with both enqueue lanes accepted every cycle | `make test` (`test_top_latency`) |
-| accepted operations | 2 enqueues and 2 releases per cycle | 2+2 every cycle for 200,000 cycles with same-group and same-queue collisions at the commit path; 3,000 cycles at the top level | `make test` (`dv/unit/commit`, `test_top_latency`) |
-| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +905 ps, 172,748 cells, 16,987 registers | `make synth` |
-| commit path alone | 0 or more | +1.02 ns, 74,177 cells | `make synth-commit` |
+| request to verdict | at most 6 cycles | 5 cycles, response 7 | `make test` (`test_top_latency`, `test_top_full_rate`) |
+| accepted operations | 2 enqueues and 2 releases per cycle over 200,000 cycles with collisions | 2+2 in every cycle for 200,000 cycles at the top level, 35% of batches with all four on one group and queue, every verdict and response matching the model | `make test` (`test_top_full_rate`) |
 | lossless drops in a three-to-one incast | 0 | 0 over 528 frames, 41 threshold crossings | `make test` (`test_top_pfc`) |
 | XOFF presented after the crossing update | within 4 cycles | 1 cycle at every crossing | `make test` (`test_top_pfc`) |
 | mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.10 points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
-| flops with an active enable at 10% load | at most 15% | 0.67% mean for bv_ecn and bv_stat, 53% to 69% for the whole block (see known issues) | `make power` |
+| flops with an active enable at 10% load, whole block | at most 15% | mean 2.16%, 99th percentile 5.10%, worst cycle 7.54%; all-minimum 4.22%; all-maximum not yet measured with every unit gated | `make test` (`test_top_power`), `make power` |
+| line and branch coverage of rtl/ | 90% each, every cover point hit | checked by every CI run; the last full run before clock gating of bv_commit, bv_top, bv_csr and bv_pfc gave 100% of lines and 99.8% of branches with all 43 cover points hit | `make coverage` |
+| formal proofs | conservation, no underflow, XOFF, one answer per request | bv_pfc XOFF and hysteresis unbounded (abc pdr), one answer per request in order and on time for every bv_top lane (k-induction, depth 3), readiness after reset (bounded, depth 30) and the admission leaf blocks all pass; the commit-path conservation and no-underflow proof times out (see known issues) | `make formal` |
+| mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 run against their killing test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
+| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +910.6 ps, 173,746 cells, 16,988 registers, measured on the RTL before the clock gating of bv_commit, bv_top, bv_csr and bv_pfc (see known issues) | `make synth` |
+| commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells | `make synth-commit` |
+| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | bv_csr (46,968 cells placed) WC setup +568.8 ps, BC hold +29.7 ps, bv_pwr WC setup +972.4 ps, BC hold +27.2 ps, both routed with no DRC violation, on the RTL before this clock gating; the other units are not laid out yet (see known issues) | `make pnr` |
+| gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
+| CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | CI_FIGURE | `.ci/run` |
 
 ## Known issues
 
 Each line is a failing check, a missed target or a part not yet built, with
 its reason.
 
-- Clock gating covers bv_ecn and bv_stat only. The registers of bv_commit,
-  bv_csr, bv_pfc and bv_top still run on the free clock, so the whole block
-  enables 53% to 69% of its flops per cycle at 10% load, against the 15%
-  target (`make power`). The enable ports those units need are listed in
-  `doc/power.rst`.
-- The worst cycle of bv_stat enables 77% of its flops, because a bank access
-  clocks the whole array of `bv_ram_1r1w`, which has no per-word gates.
-- The top level has no 200,000-cycle full-rate test yet. That length runs at
-  the commit path only.
-- `make pnr` has not been run to a routed layout. The all-minimum build
-  synthesizes to about 75,000 cells, past the 40,000 at which the layout must
-  go unit by unit, and the unit-by-unit configuration is not written. The
-  gate-level run from X in Icarus has not been done either.
-- The default build is 172,748 cells after synthesis, far above the plan's
-  estimate of 60,000 to 70,000. The commit path alone is 74,177 cells
-  (`make synth-commit`).
-- `make coverage` does not exist yet, so line, branch and cover-point coverage
-  are not measured and not in CI.
-- The mutant table (`dv/mutants/mutants.tsv`, 30 rows of deliberate test bugs)
-  has been drawn but not run, so no unit's share is in CI yet.
-- No formal proof has landed. Conservation, no underflow and XOFF at the
-  threshold are checked in simulation by the bound checkers only, and
-  `make formal` does not exist yet.
+- The commit-path proof of conservation and no underflow
+  (`bv_commit_acct.prove`) does not finish within its 600 s limit, nor in
+  longer runs with other engines and depths. It runs in every `make formal`
+  and is reported there as a listed known issue. Both properties are checked in
+  simulation only, by the bound checkers in every test.
+- No proof covers the enqueue decision of bv_adm (`bv_adm_enq`), whose proof
+  against the specification ran past 30 minutes per task. The commit-path
+  proof assumes its guarantee, which the bound checkers assert in simulation.
+- Every proof holds the clock gates open. That a closed gate changes nothing is
+  checked in simulation only (`a_update_enabled`, `a_change_enabled` and the
+  CG_FORCE comparison run).
+- The layout was started on the RTL as it stood before bv_commit, bv_top,
+  bv_csr, bv_pfc and the statistics bank were put behind clock gates. Of its
+  units, bv_csr and bv_pwr were routed and met every check. bv_commit (38,052
+  cells at that size) was stopped in the first detailed-routing pass, at 80% with 6,041
+  violations after 27 minutes, on a machine shared with the other builds.
+  bv_pfc was still routing, and bv_ecn and bv_stat had not started, when the
+  layout was stopped. The logic of bv_top itself (reset synchronizer, S0
+  registers, credits and FIFOs) has no layout of its own. The clock-gated RTL
+  has not been laid out.
+- `make synth` has not been run on the clock-gated RTL. Its figure and the
+  per-unit counts come from the RTL before this gating. The gated commit path
+  alone was synthesized (`make synth-commit`, +1.04 ns, gate enables at
+  +2.65 ns), but there the bv_pwr decode is outside the unit and not timed.
+- The default build is 173,746 cells after synthesis, far above the plan's
+  60,000 to 70,000. The units that are far larger than their function needs
+  are u_commit (74,527 cells), u_stat (28,793, most of it the 4,096-bit flop
+  bank), u_csr (24,872) and u_pfc (23,777, a threshold shift and compare for
+  each of its 32 groups). `make synth` reports the counts per unit.
+- The all-maximum build has not been measured for enabled flops since every
+  unit was gated, so its `test_enabled_fraction` case is listed in
+  `dv/known_issues.txt`.
 - Saturation of the 32-bit statistics and error counters needs about 2^32
-  events and is not reached in simulation. It was checked by reading the RTL
-  only.
-- CI takes longer than the ten minutes aimed at. One run of `.ci/run` took
-  about 12 minutes on 8 cores (lint 12 s, elab 13 s, 104 tests in 677 s),
-  most of it the 200,000-cycle commit-path run and the two marking sweeps.
+  events and is not reached in simulation. Those branch arms are excluded from
+  coverage with that reason and were checked by reading the RTL only.
+- The forward of a written bank word in bv_stat (`fwd_next`) is not exercised
+  by any test, and the `wb_base` select that uses it counts as hit only from
+  the register contents before the first reset, because coverage counts from
+  time zero.
+- `.ci/run` was run once, on eight cores. The two-core figure is the sum of
+  the targets timed alone with `taskset -c 0,1` on a machine shared with other
+  jobs, not one run of `.ci/run`.
