@@ -38,7 +38,8 @@ First review
      - high
      - No input skids. A lane's ready is a registered credit flag, and an
        accepted operation enters S0 at its accepting edge.
-     - ``test_top_random`` (ready toggled on every output), the S0 to S3 distance in the bv_commit checker
+     - ``test_top_random`` (ready toggled on every output), the S0 to S3
+       distance in the bv_commit checker, ``make formal`` (``bv_top_lanes``)
    * - DR4
      - The EWMA is read one batch stale.
      - medium
@@ -91,7 +92,8 @@ First review
      - One-cycle commit loop of single carry-save compares against forwarded
        values, deltas added in the next stage, thresholds from the pool two
        batches back, lane 1 speculated on lane 0's split.
-     - ``make synth-commit`` and ``make synth``, commit-path unit test at 2+2 for 200,000 cycles
+     - ``make synth-commit`` and ``make synth``, ``test_top_full_rate`` and the
+       commit-path unit test, each at 2+2 for 200,000 cycles
    * - DR12
      - The ECN curve in one stage takes about 4 ns.
      - high
@@ -104,13 +106,15 @@ First review
      - medium
      - XOFF is combinational from registered counters and a hysteresis bit.
        No FIFO on the stream.
-     - ``test_top_pfc`` (``incast`` latency), bv_pfc checker
+     - ``test_top_pfc`` (``incast`` latency), bv_pfc checker, ``make formal``
+       (``bv_pfc_xoff``)
    * - DR14
      - Optional extra stages add up to 7 to 9 cycles from request to verdict.
      - medium
      - Stages fixed at 5 cycles, verdict FIFO falls through, the commit stage
        is never split.
-     - ``test_top_latency``
+     - ``test_top_latency``, ``test_top_full_rate`` (every verdict 5 cycles
+       after its request)
    * - DR15
      - CI with seven simulation builds runs past ten minutes.
      - low
