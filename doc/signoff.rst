@@ -232,6 +232,48 @@ propagated clocks. It fails unless every net is routed, the router reports no
 DRC violation, and both setup and hold slack are zero or more at the WC and BC
 corners. It runs outside CI.
 
+One layout run was made, on the RTL before the clock gating of bv_commit,
+bv_top, bv_csr, bv_pfc and the statistics bank, with two units at a time on a
+machine shared with other builds.
+
+.. list-table:: Layout of the all-minimum build by unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - WC setup, BC hold (ps)
+     - Result
+   * - bv_csr
+     - 46,968
+     - +568.8, +29.7
+     - routed, no DRC violation, passed
+   * - bv_pfc
+     - 11,934
+     - +500.0, +33.5
+     - routed, no DRC violation, passed
+   * - bv_pwr
+     - 448
+     - +972.4, +27.2
+     - routed, no DRC violation, passed
+   * - bv_commit
+     - 38,052 after synthesis
+     -
+     - stopped in detailed routing, 6,041 violations at 80% of the first pass
+   * - bv_ecn
+     -
+     -
+     - failed in clock-tree synthesis, hold repair reached its buffer limit
+       (worst hold -181 ps, on inputs that load curve registers directly)
+   * - bv_stat
+     -
+     -
+     - not finished
+
+A unit laid out alone sees each input with the 50 ps minimum delay of bv_top's
+ports, which leaves out the clock-tree delay of the register that drives the
+input inside the block. That is why bv_ecn fails hold on its configuration
+inputs.
+
 .. list-table:: Flow settings
    :header-rows: 1
 

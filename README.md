@@ -102,7 +102,7 @@ by the make target named beside it.
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 run against their killing test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
 | setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +910.6 ps, 173,746 cells, 16,988 registers, measured on the RTL before the clock gating of bv_commit, bv_top, bv_csr and bv_pfc (see known issues) | `make synth` |
 | commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells | `make synth-commit` |
-| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | bv_csr (46,968 cells placed) WC setup +568.8 ps, BC hold +29.7 ps, bv_pwr WC setup +972.4 ps, BC hold +27.2 ps, both routed with no DRC violation, on the RTL before this clock gating; the other units are not laid out yet (see known issues) | `make pnr` |
+| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | bv_csr, bv_pfc and bv_pwr routed with no DRC violation and positive setup and hold slack at WC and BC, on the RTL before this session's clock gating; bv_commit, bv_ecn and bv_stat not yet (see known issues) | `make pnr` |
 | gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
 | CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | CI_FIGURE | `.ci/run` |
 
@@ -123,14 +123,20 @@ its reason.
   checked in simulation only (`a_update_enabled`, `a_change_enabled` and the
   CG_FORCE comparison run).
 - The layout was started on the RTL as it stood before bv_commit, bv_top,
-  bv_csr, bv_pfc and the statistics bank were put behind clock gates. Of its
-  units, bv_csr and bv_pwr were routed and met every check. bv_commit (38,052
-  cells at that size) was stopped in the first detailed-routing pass, at 80% with 6,041
-  violations after 27 minutes, on a machine shared with the other builds.
-  bv_pfc was still routing, and bv_ecn and bv_stat had not started, when the
-  layout was stopped. The logic of bv_top itself (reset synchronizer, S0
-  registers, credits and FIFOs) has no layout of its own. The clock-gated RTL
-  has not been laid out.
+  bv_csr, bv_pfc and the statistics bank were put behind clock gates, and the
+  clock-gated RTL has not been laid out. Of the units, bv_csr (WC setup
+  +568.8 ps, BC hold +29.7 ps), bv_pfc (+500.0 ps, +33.5 ps) and bv_pwr
+  (+972.4 ps, +27.2 ps) were routed with no DRC violation. bv_commit (38,052
+  cells at that size) was stopped in its first detailed-routing pass, at 80%
+  with 6,041 violations after 27 minutes, on a machine shared with the other
+  builds. bv_ecn stopped in clock-tree synthesis, where hold repair reached the
+  buffer limit on inputs that feed its curve registers directly (worst hold
+  -181 ps). Each port of a unit laid out alone gets the 50 ps minimum input
+  delay of bv_top's ports, which does not model the clock-tree delay of the
+  neighbouring register, so the SDC has to describe that neighbour before the
+  unit can be closed. bv_stat had not finished when the session's figures were
+  taken. The logic of bv_top itself (reset synchronizer, S0 registers, credits
+  and FIFOs) has no layout of its own.
 - `make synth` has not been run on the clock-gated RTL. Its figure and the
   per-unit counts come from the RTL before this gating. The gated commit path
   alone was synthesized (`make synth-commit`, +1.04 ns, gate enables at
