@@ -279,7 +279,7 @@ module bv_top_formal (
 
       for (slot = 0; slot < 5; slot = slot + 1) begin : g_slot
         assign store_tag[TAG_W*slot+:TAG_W] =
-            u_top.g_enq[lane].u_vrd_fifo.store[slot][VRD_W-1-:TAG_W];
+            u_top.g_enq[lane].u_vrd_fifo.store_flat[VRD_W*slot+VRD_W-1-:TAG_W];
       end
 
       if (CHECKED[lane]) begin : g_check
@@ -321,7 +321,7 @@ module bv_top_formal (
             .rd_ptr(u_top.g_enq[lane].u_vrd_fifo.rd_ptr),
             .wr_ptr(u_top.g_enq[lane].u_vrd_fifo.wr_ptr),
             .store_count(u_top.g_enq[lane].u_vrd_fifo.store_count),
-            .credits_used(u_top.g_enq[lane].credits_used)
+            .credits_used(u_top.g_enq[lane].u_credit.used)
         );
       end
     end
@@ -331,7 +331,7 @@ module bv_top_formal (
 
       for (slot = 0; slot < 7; slot = slot + 1) begin : g_slot
         assign store_tag[TAG_W*slot+:TAG_W] =
-            u_top.g_rel[lane].u_rsp_fifo.store[slot][RSP_W-1-:TAG_W];
+            u_top.g_rel[lane].u_rsp_fifo.store_flat[RSP_W*slot+RSP_W-1-:TAG_W];
       end
 
       if (CHECKED[2+lane]) begin : g_check
@@ -377,7 +377,7 @@ module bv_top_formal (
             .rd_ptr(u_top.g_rel[lane].u_rsp_fifo.rd_ptr),
             .wr_ptr(u_top.g_rel[lane].u_rsp_fifo.wr_ptr),
             .store_count(u_top.g_rel[lane].u_rsp_fifo.store_count),
-            .credits_used(u_top.g_rel[lane].credits_used)
+            .credits_used(u_top.g_rel[lane].u_credit.used)
         );
       end
     end
