@@ -975,8 +975,10 @@ in every cycle.
      - 7.54%
 
 With ``CG_FORCE`` set, every output of bv_top was the same in every cycle as
-with the gates working, in all 22,451 cycles of the default run. The all-maximum build has not been
-measured since every unit was gated.
+with the gates working, in all 22,451 cycles of the default run. The all-maximum build, measured by
+``test_enabled_fraction`` in a CI run, has 20,208 flops with a mean of 1.96%,
+a 99th percentile of 4.84% and a worst cycle of 8.08% for the ``bv_top``
+scope. Its statistics bank is a RAM macro and is not counted.
 
 Most enabled flops of bv_commit are lane stages, whose gates are open in about
 one cycle of ten at this load. The all-minimum build has only four groups and

@@ -96,7 +96,7 @@ by the make target named beside it.
 | lossless drops in a three-to-one incast | 0 | 0 over 528 frames, 41 threshold crossings | `make test` (`test_top_pfc`) |
 | XOFF presented after the crossing update | within 4 cycles | 1 cycle at every crossing | `make test` (`test_top_pfc`) |
 | mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.10 points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
-| flops with an active enable at 10% load, whole block | at most 15% | mean 2.16%, 99th percentile 5.10%, worst cycle 7.54%; all-minimum 4.22%; all-maximum not yet measured with every unit gated | `make test` (`test_top_power`), `make power` |
+| flops with an active enable at 10% load, whole block | at most 15% | mean 2.16%, 99th percentile 5.10%, worst cycle 7.54%; all-minimum 4.22%, all-maximum 1.96% | `make test` (`test_top_power`), `make power` |
 | line and branch coverage of rtl/ | 90% each, every cover point hit | checked by every CI run; the last full run before clock gating of bv_commit, bv_top, bv_csr and bv_pfc gave 100% of lines and 99.8% of branches with all 43 cover points hit | `make coverage` |
 | formal proofs | conservation, no underflow, XOFF, one answer per request | bv_pfc XOFF and hysteresis unbounded (abc pdr), one answer per request in order and on time for every bv_top lane (k-induction, depth 3), readiness after reset (bounded, depth 30) and the admission leaf blocks all pass; the commit-path conservation and no-underflow proof times out (see known issues) | `make formal` |
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 run against their killing test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
@@ -146,9 +146,6 @@ its reason.
   are u_commit (74,527 cells), u_stat (28,793, most of it the 4,096-bit flop
   bank), u_csr (24,872) and u_pfc (23,777, a threshold shift and compare for
   each of its 32 groups). `make synth` reports the counts per unit.
-- The all-maximum build has not been measured for enabled flops since every
-  unit was gated, so its `test_enabled_fraction` case is listed in
-  `dv/known_issues.txt`.
 - Saturation of the 32-bit statistics and error counters needs about 2^32
   events and is not reached in simulation. Those branch arms are excluded from
   coverage with that reason and were checked by reading the RTL only.
