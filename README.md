@@ -104,7 +104,7 @@ by the make target named beside it.
 | commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells | `make synth-commit` |
 | layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | bv_csr, bv_pfc and bv_pwr routed with no DRC violation and positive setup and hold slack at WC and BC, on the RTL before this session's clock gating; bv_commit, bv_ecn and bv_stat not yet (see known issues) | `make pnr` |
 | gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
-| CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | CI_FIGURE | `.ci/run` |
+| CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | on 8 cores shared with a layout, `make test` alone took 36 minutes (112 tests); on 2 loaded cores, timed target by target, the suite took 44 minutes, `make mutants` 7 and `make formal` about 12 (see known issues) | `.ci/run`, `taskset -c 0,1` |
 
 ## Known issues
 
@@ -153,6 +153,9 @@ its reason.
   by any test, and the `wb_base` select that uses it counts as hit only from
   the register contents before the first reset, because coverage counts from
   time zero.
-- `.ci/run` was run once, on eight cores. The two-core figure is the sum of
-  the targets timed alone with `taskset -c 0,1` on a machine shared with other
-  jobs, not one run of `.ci/run`.
+- CI is slower than the half hour aimed at on eight cores, mostly because of
+  the two 100,000-release marking sweeps and the three power runs. `.ci/run`
+  was run once, on eight cores shared with a layout. The two-core figure is
+  the sum of the targets timed alone with `taskset -c 0,1` on a machine shared
+  with other jobs, with the suite timed before the last clock-gating merge,
+  and not one run of `.ci/run`.
