@@ -201,7 +201,7 @@ module bv_csr (
     end
   end
 
-  assign force_on = cfg_cg_force || !out_of_reset;
+  assign force_on = cfg_cg_force || !rst_n || !out_of_reset;
 
   // access sequencing
   reg [1:0] apb_state;

@@ -70,7 +70,7 @@ module bv_pfc #(
     end
   end
 
-  assign force_on = cfg_cg_force || !out_of_reset;
+  assign force_on = cfg_cg_force || !rst_n || !out_of_reset;
 
   // free shared pool
   wire [  CNT_W:0] shared_diff;
