@@ -27,6 +27,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+# bv_commit is mostly counters, their adders and wide muxes; at 40% its first
+# layout still had 6,041 router violations at 80% of the first detailed pass
+ifeq ($(DESIGN_NAME),bv_commit)
+  export CORE_UTILIZATION = 30
+endif
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export NUM_CORES := $(shell nproc)

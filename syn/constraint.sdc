@@ -10,12 +10,21 @@ if {[llength [get_ports -quiet clk_core]]} {
 }
 create_clock -name clk_core -period $clk_period [get_ports $clk_port]
 
-# neighbours on clk_core use up to 900 ps of each path and need 50 ps of hold
+# neighbours on clk_core use up to 900 ps of each path and need 50 ps of hold.
+# In the whole block one clock tree reaches every unit, so a neighbour's flop
+# is clocked about as late as this unit's own; a unit laid out alone has a
+# clock port with no latency in front of it. The ports are therefore timed
+# as if each neighbour's clock arrived nbr_latency after the port: 150 ps,
+# within the 75 to 290 ps insertion delay that the units' own trees had in
+# their first layout. Without it a unit whose own tree is deep (bv_ecn, about
+# 190 ps) sees hold violations on every input that loads a register straight
+# from the port, which would not exist in the block.
+set nbr_latency 150
 set inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_core -max 900 $inputs
-set_input_delay -clock clk_core -min 50 $inputs
-set_output_delay -clock clk_core -max 900 [all_outputs]
-set_output_delay -clock clk_core -min -50 [all_outputs]
+set_input_delay -clock clk_core -max [expr {900 + $nbr_latency}] $inputs
+set_input_delay -clock clk_core -min [expr {50 + $nbr_latency}] $inputs
+set_output_delay -clock clk_core -max [expr {900 - $nbr_latency}] [all_outputs]
+set_output_delay -clock clk_core -min [expr {-50 - $nbr_latency}] [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
