@@ -223,9 +223,17 @@ with the same config and SDC for every unit. ``pnr-<unit>`` runs one of them
 the top module, its own file list ``rtl/<unit>.f`` and its ports ``clk`` and
 ``rst_n`` in place of ``clk_core`` and ``rst_core_n``. The logic that bv_top
 holds itself (reset synchronizer, S0 registers, credits and the verdict and
-response FIFOs) is not laid out. Every port of a unit gets the same input and
-output delays as the ports of bv_top, which is a stand-in for the real
-neighbour of each port.
+response FIFOs) is not laid out. Every port of a unit gets the budget of
+bv_top's ports (900 ps of each path used outside, 50 ps of hold needed
+outside), moved by the clock-tree delay of the neighbouring register. In the
+block one tree reaches every unit, so the register on the other side of a
+unit port is clocked about as late as the unit's own registers, while a unit
+laid out alone has nothing in front of its clock port. The SDC takes that
+neighbour to be clocked 150 ps after the port (``nbr_latency``), within the 75
+to 290 ps that the units' own trees reached in the first layout. Without it,
+bv_ecn failed hold repair on the configuration inputs that load its curve
+registers directly (worst hold -181 ps in the first layout), a violation that
+the block would not have.
 
 Each unit's run checks the routed design with the extracted parasitics and
 propagated clocks. It fails unless every net is routed, the router reports no
@@ -296,8 +304,9 @@ inputs.
      - ``WC``, ``WC BC``
      - slow corner for setup, both corners for sign-off
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40, 0.60
-     -
+     - 40 (30 for bv_commit), 0.60
+     - bv_commit left 6,041 router violations at 80% of its first detailed
+       pass at 40%
    * - ``MACRO_PLACE_HALO``
      - ``2 2``
      -
@@ -316,9 +325,9 @@ inputs.
    * - ``clk_core`` period
      - 3000
    * - input delay, every input but ``clk_core``
-     - max 900, min 50
+     - max 1050, min 200 (900 and 50 plus ``nbr_latency``)
    * - output delay, every output
-     - max 900, min -50
+     - max 750, min -200 (900 and -50 less ``nbr_latency``)
    * - input driver
      - ``BUFx2_ASAP7_75t_R``
    * - output load
@@ -410,6 +419,7 @@ Continuous integration
 ``.ci/run`` checks that Verilator, slang, Yosys, sby, OpenROAD and the flow are
 present, installs make, g++ and the pinned Python packages (cocotb 2.1.0,
 pytest, pytest-xdist, filelock, NumPy), and then runs ``make lint``,
-``make elab`` and ``make test`` with ``-j$(nproc)``. It ends with one line per
+``make elab``, ``make test``, ``make coverage``, ``make formal`` and
+``make mutants`` with ``-j$(nproc)``. It ends with one line per
 target and fails if any target failed. A home folder is made in a temporary
 folder when ``HOME`` is unset or not writable.
