@@ -253,10 +253,11 @@ Enables inside the units
 bv_pwr forms every enable that follows the traffic of another unit. An enable
 that follows only a unit's own registers, or a short decode of its own inputs,
 is formed inside that unit and ORed there with ``cfg_cg_force`` and with a
-reset term, a flag that is low from reset to the first edge after release.
-bv_csr holds ``cfg_cg_force`` itself, and bv_pfc and bv_stat take it as an
-input. bv_stat passes it to the gates inside its bank, and its other gates
-receive enables from bv_pwr, which already carry both terms.
+reset term. As in bv_pwr, the term is ``rst_n`` low or a flag that is low from
+reset to the first edge after release, and bv_csr and bv_pfc keep a flag of
+their own. bv_csr holds ``cfg_cg_force`` itself, and bv_pfc and bv_stat take it
+as an input. bv_stat passes it to the gates inside its bank, and its other
+gates receive enables from bv_pwr, which already carry both terms.
 
 Enable terms inside bv_csr
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -296,8 +297,8 @@ Enable terms inside bv_pfc
    * - Gate
      - Enable
    * - ``X`` and ``P`` of group ``g``
-     - ``X`` is set, the group is eligible and ``GS`` or ``GH`` is not zero,
-       or ``P`` is set with ``pfc_ready[p]`` high (a take)
+     - ``X`` is set, or the group is eligible and ``GS`` or ``GH`` is not
+       zero, or ``P`` is set with ``pfc_ready[p]`` high (a take)
    * - refresh timer of group ``g``
      - ``X`` is set, and a take or ``R != 0``
 
@@ -311,8 +312,8 @@ clocked.
 Enable terms inside bv_stat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-bv_pwr does not see the flush pointer or the accumulators, so bv_stat adds two
-terms from its own registers to the enables it receives.
+bv_pwr does not see the flush pointer, the accumulators or the bank pipeline,
+so bv_stat adds terms from its own registers to the enables it receives.
 
 .. list-table::
    :header-rows: 1
