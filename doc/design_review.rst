@@ -279,7 +279,8 @@ nothing was found to change.
        not valid. ``pfc_xoff`` is the XOFF event itself, and
        ``csr_stat_req`` with the index covers an APB clear. The flush is
        covered by the unit's own pointer term. Its request bit is the top
-       bit of the accumulator, which can only fall through that flush. An
+       bit of the accumulator, which stays set until a flush or a read
+       clears it. An
        XOFF accumulator is clocked in every cycle its group is in XOFF,
        because it counts those cycles.
      - none
