@@ -28,6 +28,10 @@ set_output_delay -clock clk_core -min [expr {-50 - $nbr_latency}] [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
-# the reset is asserted asynchronously and released through bv_rst_sync in
-# bv_top, so the port is not timed against clk_core
-set_false_path -from [get_ports $rst_port]
+# bv_top's reset is asserted asynchronously and released through bv_rst_sync,
+# so its port is not timed against clk_core. A unit laid out alone takes its
+# reset from that synchronizer, a register on clk_core, so there it is timed
+# like any other input.
+if {$clk_port eq "clk_core"} {
+  set_false_path -from [get_ports $rst_port]
+}
