@@ -555,6 +555,21 @@ ready on every output.
        same outputs with ``CG_FORCE`` set, described in the clock gating
        document under Measurement
      - clock gating
+   * - ``test_cg_toggle``
+     - default (two seeds), min
+     - random traffic on all four request lanes for 24,000 cycles (40,000 on
+       the all-minimum build), with random ready on every output, MAC stalls
+       on the PFC streams, lossless groups, commits of a few fields and two
+       shrink, wait, grow commits, and statistic reads. ``CTRL`` is written
+       every 1 to 200 cycles to set or clear ``CG_FORCE``, with random
+       reserved bits and byte strobes. Some writes follow another on the bus,
+       sit directly before or after a ``COMMIT`` access (one APB port cannot
+       complete both at one edge), or complete within one edge of a predicted
+       XOFF change. Every output is compared with the model in every cycle.
+       The run needs each state in at least 10% of its cycles, at least 50
+       writes that change the bit, and a change at an edge where an XOFF
+       state changes.
+     - clock gating, ``CG_FORCE`` changed under traffic
 
 Lossless, marking and statistics tests
 --------------------------------------
