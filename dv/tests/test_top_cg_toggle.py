@@ -341,6 +341,7 @@ async def cg_toggle(env, cycles):
     heavy_every = cycles // (HEAVY_COMMITS + 1)
     next_heavy = start + heavy_every
     next_light = start + rng.randint(*LIGHT_COMMIT_GAP)
+    heavy = 0
     while env.edge < end:
         if env.edge >= next_phase:
             set_phase(env, rng)
@@ -351,6 +352,7 @@ async def cg_toggle(env, cycles):
         if env.edge >= next_heavy:
             new = keep_lossless(mutate_config(rng, env.config, lossless=True, pfc=True))
             await scenarios.commit_under_traffic(env, new)
+            heavy += 1
             next_heavy = env.edge + heavy_every
         elif env.edge >= next_light:
             await env.apply(light_change(rng, env))
@@ -375,7 +377,7 @@ async def cg_toggle(env, cycles):
 
     toggle.commits = [txn.edge for txn in toggle.commits_queued if txn.edge is not None]
     result = toggle.summary()
-    result.update(build=env.build, seed=env.seed)
+    result.update(build=env.build, seed=env.seed, resizing_commits=heavy)
     env.log.info("CG_FORCE toggle: %s", result)
     with open(SUMMARY, "w") as handle:
         json.dump(result, handle, indent=1, sort_keys=True)
