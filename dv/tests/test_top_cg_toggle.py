@@ -34,6 +34,11 @@ LANDING = 4
 XOFF_LEAD = LANDING + 1
 
 READY_CHOICES = (0.2, 0.5, 0.8, 1.0, 1.0)
+
+# phases with every output ready, checked once the FIFOs have drained
+OPEN_SHARE = 0.25
+SETTLE = 64
+LATENCY = {"vrd": 5, "rsp": 7}
 STALL_CHOICES = (0.0, 0.01, 0.05, 0.2)
 HOLD_SHARE = 0.15
 
@@ -307,11 +312,53 @@ def light_change(rng, env):
     return new
 
 
-def set_phase(env, rng):
+class OpenOutputs:
+    """Phases with every output ready, in which every request ready must stay high and every verdict and
+    response must come at the latency of the specification."""
+
+    def __init__(self, env):
+        self.env = env
+        self.settle_at = None
+        self.marks = None
+        self.phases = 0
+        self.checked = {kind: 0 for kind in LATENCY}
+        env.retire_hooks.append(self.retire)
+
+    def open(self):
+        self.settle_at = self.env.edge + SETTLE
+
+    def close(self):
+        env = self.env
+        if self.marks is not None:
+            for kind, expected in LATENCY.items():
+                values = env.sb.latency[kind][self.marks[kind]:]
+                self.checked[kind] += len(values)
+                wrong = sorted(set(value for value in values if value != expected))
+                if wrong:
+                    env.sb.error("%s latency %s with every output ready since edge %d, the specification gives %d"
+                                 % (kind, wrong, self.settle_at - SETTLE, expected))
+        env.check_ready_high = False
+        self.settle_at = None
+        self.marks = None
+
+    def retire(self, edge):
+        if self.settle_at is not None and self.marks is None and edge >= self.settle_at:
+            self.marks = {kind: len(self.env.sb.latency[kind]) for kind in LATENCY}
+            self.env.check_ready_high = True
+            self.phases += 1
+
+
+def set_phase(env, rng, outputs):
     enq, rel = scenarios.PHASES[rng.randrange(len(scenarios.PHASES))]
     env.set_traffic(enq=enq, rel=rel)
-    for lane in env.vrd + env.rsp:
-        lane.probability = rng.choice(READY_CHOICES)
+    outputs.close()
+    if rng.random() < OPEN_SHARE:
+        for lane in env.vrd + env.rsp:
+            lane.probability = 1.0
+        outputs.open()
+    else:
+        for lane in env.vrd + env.rsp:
+            lane.probability = rng.choice(READY_CHOICES)
     env.mac.stall_at_random(rng.choice(STALL_CHOICES))
     if rng.random() < HOLD_SHARE:
         env.mac.hold(rng.randrange(env.ports))
@@ -333,6 +380,7 @@ async def cg_toggle(env, cycles):
 
     toggle = CgToggle(env, rng)
     env.toggle = toggle
+    outputs = OpenOutputs(env)
     statistics = [address for address, _, _ in regs.statistics()]
     start = env.edge
     end = start + cycles
@@ -344,7 +392,7 @@ async def cg_toggle(env, cycles):
     heavy = 0
     while env.edge < end:
         if env.edge >= next_phase:
-            set_phase(env, rng)
+            set_phase(env, rng, outputs)
             next_phase = env.edge + PHASE
         if env.edge >= next_checkpoint:
             await env.sweep()
@@ -368,6 +416,7 @@ async def cg_toggle(env, cycles):
             env.submit(False, D["REG_IRQ_STATUS"])
         await env.cycles(25)
 
+    outputs.close()
     env.mac.open()
     await scenarios.finish_random(env)
     toggle.active = False
@@ -377,7 +426,8 @@ async def cg_toggle(env, cycles):
 
     toggle.commits = [txn.edge for txn in toggle.commits_queued if txn.edge is not None]
     result = toggle.summary()
-    result.update(build=env.build, seed=env.seed, resizing_commits=heavy)
+    result.update(build=env.build, seed=env.seed, resizing_commits=heavy, open_phases=outputs.phases,
+                  open_verdicts=outputs.checked["vrd"], open_responses=outputs.checked["rsp"])
     env.log.info("CG_FORCE toggle: %s", result)
     with open(SUMMARY, "w") as handle:
         json.dump(result, handle, indent=1, sort_keys=True)
@@ -391,6 +441,8 @@ async def cg_toggle(env, cycles):
     env.check(result["back_to_back"] > 0, "no CTRL write followed another one on the bus")
     env.check(result["changes_within_3_of_commit"] > 0, "no CG_FORCE change within 3 edges of a commit")
     env.check(result["changes_at_xoff_change"] > 0, "no CG_FORCE change at an edge where an XOFF state changes")
+    env.check(result["open_verdicts"] > 0 and result["open_responses"] > 0,
+              "no verdict or response in a phase with every output ready")
 
 
 async def run_toggle(dut):
