@@ -566,9 +566,11 @@ ready on every output.
        sit directly before or after a ``COMMIT`` access (one APB port cannot
        complete both at one edge), or complete within one edge of a predicted
        XOFF change. Every output is compared with the model in every cycle.
-       The run needs each state in at least 10% of its cycles, at least 50
-       writes that change the bit, and a change at an edge where an XOFF
-       state changes.
+       In a quarter of the 400-cycle phases every output is held ready, and
+       from 64 cycles in every request ready must stay high and every verdict
+       and response must come at 5 and 7 cycles. The run needs each state in
+       at least 10% of its cycles, at least 50 writes that change the bit,
+       and a change at an edge where an XOFF state changes.
      - clock gating, ``CG_FORCE`` changed under traffic
 
 Lossless, marking and statistics tests
