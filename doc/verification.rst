@@ -562,7 +562,8 @@ ready on every output.
        on the PFC streams, lossless groups, commits of a few fields and two
        shrink, wait, grow commits, and statistic reads. ``CTRL`` is written
        every 1 to 200 cycles to set or clear ``CG_FORCE``, with random
-       reserved bits and byte strobes. Some writes follow another on the bus,
+       reserved bits and byte strobes, and now and then in a burst of 4 to
+       16 flips on consecutive accesses. Some writes follow another on the bus,
        sit directly before or after a ``COMMIT`` access (one APB port cannot
        complete both at one edge), or complete within one edge of a predicted
        XOFF change. Every output is compared with the model in every cycle.

@@ -1,4 +1,5 @@
 import json
+import os
 
 import cocotb
 import pytest
@@ -22,6 +23,10 @@ SHORT_GAP = (1, 4)
 SHORT_SHARE = 0.3
 FLIP_SHARE = 0.75
 NO_LANE0_SHARE = 0.08
+
+# now and then a burst of flips, one per bus access, so the bit changes every other edge
+BURST_SHARE = 0.05
+BURST = (4, 16)
 
 # share of predicted XOFF crossings that get a write of their own
 TARGET_SHARE = 0.25
@@ -71,6 +76,7 @@ class CgToggle:
         self.reads = 0
         self.changes = []
         self.back_to_back = 0
+        self.bursts = 0
         self.last_write = None
         self.commits_queued = []
         self.commits = []
@@ -148,7 +154,12 @@ class CgToggle:
         if not self.active:
             return
         if edge >= self.next_write:
-            self._insert(self.ctrl_write(lane0=self.rng.random() >= NO_LANE0_SHARE))
+            if self.rng.random() < BURST_SHARE:
+                for _ in range(self.rng.randint(*BURST)):
+                    self._insert(self.ctrl_write(flip=True))
+                self.bursts += 1
+            else:
+                self._insert(self.ctrl_write(lane0=self.rng.random() >= NO_LANE0_SHARE))
             low, high = SHORT_GAP if self.rng.random() < SHORT_SHARE else WRITE_GAP
             self.next_write = edge + self.rng.randint(low, high)
         target = self.targets.pop(edge, None)
@@ -248,6 +259,7 @@ class CgToggle:
             "changes": len(changes),
             "writes_lane0_off": self.lane0_off,
             "back_to_back": self.back_to_back,
+            "bursts": self.bursts,
             "ctrl_reads": self.reads,
             "write_cycles": self.latency,
             "commits": len(commits),
@@ -448,7 +460,7 @@ async def cg_toggle(env, cycles):
 async def run_toggle(dut):
     env = ToggleEnv(dut)
     await env.start()
-    await cg_toggle(env, CYCLES[env.build])
+    await cg_toggle(env, int(os.environ.get("BV_CG_TOGGLE_CYCLES", CYCLES[env.build])))
     env.finish()
 
 
