@@ -572,6 +572,7 @@ ready on every output.
        and response must come at 5 and 7 cycles. The run needs each state in
        at least 10% of its cycles, at least 50 writes that change the bit,
        and a change at an edge where an XOFF state changes.
+       ``BV_CG_TOGGLE_CYCLES`` overrides the length of the run.
      - clock gating, ``CG_FORCE`` changed under traffic
 
 Lossless, marking and statistics tests
