@@ -377,10 +377,12 @@ nothing was found to change.
        bv_pwr in bv_stat, the FIFOs and the credits, and through
        ``gate_force`` in bv_ram_1r1w. The outputs are compared between a
        run with the bit set and one with it clear, on the default build with
-       one seed. No test sets or clears the bit during traffic.
+       one seed. No test set or cleared the bit during traffic.
      - low
-     - None. The missing case is a gap in the tests only.
-     - ``test_cg_force``
+     - A test was added that sets and clears the bit at random during
+       traffic, commits and PFC changes, on the default and all-minimum
+       builds.
+     - ``test_cg_force``, ``test_cg_toggle``
    * - CE17
      - Two chip inputs reach gate enables inside the units besides the
        request and output handshakes of bv_top. ``psel`` reaches the access
