@@ -4,13 +4,10 @@ commit
 ecn
 stat
 lanes
-bmc
 
 [options]
-~bmc: mode prove
-~bmc: depth 2
-bmc: mode bmc
-bmc: depth 24
+mode prove
+depth 2
 
 [engines]
 smtbmc yices
@@ -27,11 +24,12 @@ commit: tcl bv_gate_hold.tcl bv_gate_formal clk_core gate_hold.il u_top.u_commit
 ecn: tcl bv_gate_hold.tcl bv_gate_formal clk_core gate_hold.il u_top.u_ecn.*
 stat: tcl bv_gate_hold.tcl bv_gate_formal clk_core gate_hold.il u_top.u_stat.*
 lanes: tcl bv_gate_hold.tcl bv_gate_formal clk_core gate_hold.il *,!u_top.u_csr.*,!u_top.u_commit.*,!u_top.u_ecn.*,!u_top.u_stat.*
-bmc: tcl bv_gate_hold.tcl bv_gate_formal clk_core gate_hold.il *
 setattr -mod -unset keep_hierarchy bv_clk_gate
 flatten
 hierarchy -top bv_gate_formal
 select -assert-none t:bv_clk_gate
+delete -output
+opt_clean
 opt -full
 opt_expr -mux_undef
 setundef -undriven -anyseq

@@ -78,6 +78,7 @@ if {[dict size $gates] == 0} {
 
 # every flop is on the root clock or on exactly one gate
 set ungated 0
+set ungated_bits 0
 set flops_of {}
 foreach cell $cells {
     set kind [dict get $cell kind]
@@ -91,6 +92,7 @@ foreach cell $cells {
     set clock [dict get $cell conn CLK]
     if {$clock eq "\\$root_clock"} {
         incr ungated
+        incr ungated_bits [dict get $cell param WIDTH]
         continue
     }
     if {![dict exists $gate_of_clock $clock]} {
@@ -166,6 +168,7 @@ proc checked {gate} {
 }
 
 set gated 0
+set gated_bits 0
 set checked_gates 0
 set checked_flops 0
 set empty {}
@@ -174,7 +177,10 @@ dict for {gate gate_cell} $gates {
         lappend empty $gate
         continue
     }
-    set gated [expr {$gated + [llength [dict get $flops_of $gate]]}]
+    foreach flop [dict get $flops_of $gate] {
+        incr gated
+        incr gated_bits [dict get $flop param WIDTH]
+    }
     if {![checked $gate]} {
         continue
     }
@@ -223,7 +229,7 @@ if {$gated == 0} {
 if {$checked_gates == 0} {
     error "no gate matches $gate_patterns"
 }
-yosys log "gate hold: [dict size $gates] gates, $gated gated flops, $ungated flops on $root_clock"
+yosys log "gate hold: [dict size $gates] gates, $gated gated flops of $gated_bits bits, $ungated flops of $ungated_bits bits on $root_clock"
 yosys log "gate hold: $checked_gates gates and $checked_flops flops checked for $gate_patterns"
 
 # put the checks into the top module and read the design back

@@ -1,12 +1,14 @@
 # SymbiYosys proofs, each a .sby file of this folder or one task of it (file.task)
 GRP_TASKS := term0 term1 term3 term4 term5 term6 hdrm0 hdrm1 hdrm2 hdrm3 hdrm4 hdrm5 \
 	hdrm6_0 hdrm6_1 hdrm6_2 hdrm6_3 hdrm7
+GATE_TASKS := commit csr lanes ecn stat
 
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
 	bv_commit_acct.prove \
 	bv_top_lanes.order \
 	bv_top_lanes.ready \
+	$(addprefix bv_gate_hold.,$(GATE_TASKS)) \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
 	bv_adm_rls \
 	bv_pfc_xoff \
