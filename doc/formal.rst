@@ -64,9 +64,8 @@ Every proof reads ``formal/bv_clk_gate_open.v`` in place of the gate of
 ``read_slang --blackboxed-module bv_clk_gate`` makes every instance use it, so
 every gated register clocks in every cycle and loads only under its own
 enable. The proofs therefore cover the logic with every clock enable high, as
-with ``CTRL.CG_FORCE`` set. That a closed gate changes nothing is not proven
-here. It is left to the simulation checks of the clock gating document,
-``a_update_enabled`` and the ``CG_FORCE`` comparison.
+with ``CTRL.CG_FORCE`` set. ``bv_gate_hold`` proves that a closed gate changes
+nothing, so the results also hold for the design with working gates.
 
 A harness connects no ``pwr_*_en`` port of its unit. ``formal/enables.ys``
 ties every such port left undriven to 1 after flattening, so a new enable port
@@ -74,6 +73,120 @@ needs no change to any harness. Changing ``-one`` to ``-anyseq`` in that file
 drives them freely instead. Any other input a harness leaves open is driven
 freely, as ``cfg_cg_force`` of bv_pfc is in ``bv_pfc_xoff``. Inside bv_top the
 enables come from bv_pwr and the units themselves.
+
+The gate latches its enable while ``clk`` is low, so a register behind it loads
+at a rising edge exactly when the enable was high in the cycle that ended at
+that edge. ``bv_gate_hold`` elaborates the whole of bv_top at the formal size
+in the harness ``formal/bv_gate_formal.sv``, which drives every input freely
+and asserts reset in the first cycle. Reset is free after that, so a reset in
+any later cycle is covered as well. In every cycle, for every gate whose
+``en | test_en`` is low, the proof asserts that every flop behind the gate has
+its D input equal to its Q output, so the flop would keep its value if it were
+clocked. The design with working gates and the design with every gate open
+then pass through the same states and drive the same outputs, by induction
+over the cycles. The enables are covered wherever they are formed, in bv_pwr,
+in the units and in the FIFO, credit and RAM wrappers, together with the state
+they are formed from.
+
+The assertions are built from the netlist by ``formal/bv_gate_hold.tcl``, so a
+new register or gate needs no change to the harness. The script runs right
+after ``proc`` and ``flatten``, with every ``bv_clk_gate`` kept as a cell, and
+before any optimization that could merge a flop or move its enable. It matches
+the clock of each flop with the ``gclk`` of exactly one gate or with
+``clk_core``, adds one assertion per gate over every flop behind it, named
+``gate_hold.`` followed by the gate's instance path, and the gates are then
+flattened to the open model. At the formal size it finds 252 gates with 569
+flop cells (6,306 bits) behind them, and 34 flop cells (58 bits) on
+``clk_core``, one of which is the harness's own. The memory of the statistics
+bank is built from flops at this size, so each of its words is checked behind
+its own gate. The script stops the proof with an error if it finds any of the
+following:
+
+- no gate, or no flop behind any gate
+- a flop clocked by anything other than ``clk_core`` or the output of a gate,
+  or a gate clocked by anything other than ``clk_core``
+- two gates that drive one clock, a gate with no flop behind it, or a flop
+  behind a gate that samples the falling edge
+- a flop other than ``$dff``, ``$dffe``, ``$adff`` or ``$aldff``, or a memory,
+  latch or other storage cell
+- a task whose patterns select no gate
+
+Before the match, ``opt_clean`` removes storage that nothing reads. These are
+the latches slang infers for the loop variables of combinational blocks in
+bv_csr_cfg and the flops it infers for function locals in clocked blocks of
+bv_acct, bv_adm_operands and bv_ecn_lfsr. Synthesis removes them too.
+
+A flop with an asynchronous reset takes its reset value while its reset is
+asserted, whether it is clocked or not, so its check applies in the cycles
+where its reset is released. A flop without reset is checked in every cycle,
+reset included, and every flop starts from any value.
+
+Several enables read copies of state held in another unit, or registers that
+match the load condition only in reachable states, so the checks alone are not
+inductive. The harness adds the following helper assertions, which are proven
+together with the checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Helper assertion
+     - Needed by
+   * - bv_pwr's ``rel_valid_s4`` and ``rel_valid_s5`` equal ``valid_s4`` and
+       ``valid_s5`` of each bv_ecn lane. A compare flag of bv_ecn at S4 or S5
+       implies that of bv_pwr, which implies the lane's valid.
+     - S5 stage, curve S5 registers and LFSR of bv_ecn, mark accumulators of
+       bv_stat
+   * - The two-cycle commit delays of bv_pwr and bv_ecn are equal.
+     - batch curve copy of bv_ecn
+   * - At S3 the effective, drop and headroom overflow flags of a lane imply
+       its valid.
+     - counter sets and pools of bv_acct, drop and overflow accumulators of
+       bv_stat
+   * - A valid lane at S1, S2 or S3 names a group of its ingress port and a
+       queue of its egress port (the index divided by ``NUM_PRIOS`` equals the
+       port).
+     - port totals of bv_acct
+   * - In the statistics state of bv_csr, the captured access is a read with
+       no error and selects no global register.
+     - error counters and configuration shadows of bv_csr
+
+The proof is split into five tasks by the instance path of the gate:
+``commit``, ``csr``, ``ecn`` and ``stat`` take the gates of those units, and
+``lanes`` takes every other gate (the request lanes, credits and FIFOs of
+bv_top and the gates of bv_pfc). Every task elaborates the whole of bv_top and
+identifies every gate and flop, but asserts only the checks of its own gates
+together with every helper, so the cone of influence is much smaller than the
+design. Each task is 2-inductive with yices. One task over every gate, run
+before the bv_csr helper was added, spent 6 minutes in its induction step
+before it reached the failure that this helper removes. The model build takes
+most of the time of each task, 45 to 57 s of process time in Yosys before the
+solver starts. The times of the five tasks under Results come from one run of
+``make -f formal/formal.mk -j2`` with only these tasks as goals, on the same
+shared machine at a load average near 15. Together they used 384 s of process
+time, and the longest task 83 s.
+
+Two enable faults were put into a copy of the RTL and run once, outside
+``make formal``. With the release lanes left out of ``pwr_pool_en`` the task
+``commit`` fails on ``u_acct.u_pool_gate``, and with ``rd_en`` left out of the
+head enable of bv_fifo the task ``lanes`` fails on the verdict FIFO's
+``u_ctrl_gate``. A flop clocked from a gate output through an XOR stops
+``lanes`` in the script.
+
+The proof has the following limits:
+
+- It covers the formal size only. A build whose statistics bank exceeds 4,096
+  bits maps the bank to a RAM macro, whose words are not behind gates, and no
+  such build is elaborated here.
+- It works on the model with one clock, where the enable is the value in the
+  cycle that ends at the edge. That the enable settles before the edge reaches
+  the gate is a timing check, and the ``ICGx1_ASAP7_75t_R`` cell used under
+  ``BV_ASAP7`` is not modelled.
+- Every instance ties ``test_en`` low. The checks include it, so scan would
+  need no change to them.
+- A unit proof holds for the gated unit inside bv_top, because the open unit
+  does not depend on its enables and the gated bv_top behaves as the open one.
+  It does not hold for a gated unit alone with enables other than those of
+  bv_pwr.
 
 Proofs
 ------
@@ -94,6 +207,11 @@ Proofs
        cycle, ``X`` follows the state rule of the specification exactly, a
        change of ``X`` is pending and a stalled request stays pending.
      - abc pdr, unbounded
+   * - ``bv_gate_hold.commit``, ``.csr``, ``.ecn``, ``.stat``, ``.lanes``
+     - bv_top. In every cycle, every flop behind a gate of the task whose
+       ``en | test_en`` is low has D equal to Q, unless its asynchronous reset
+       is asserted. See Clock gates above.
+     - smtbmc yices, k-induction, depth 2
    * - ``bv_commit_acct``
      - bv_commit. Cells are conserved across simultaneous charges and returns.
        The sums of group counts, queue counts, ingress port totals and egress
@@ -290,6 +408,26 @@ and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
      - PASS
      - 15
      - 43
+   * - ``bv_gate_hold.commit``
+     - PASS
+     - 83
+     - 97
+   * - ``bv_gate_hold.csr``
+     - PASS
+     - 80
+     - 92
+   * - ``bv_gate_hold.lanes``
+     - PASS
+     - 73
+     - 90
+   * - ``bv_gate_hold.ecn``
+     - PASS
+     - 67
+     - 86
+   * - ``bv_gate_hold.stat``
+     - PASS
+     - 81
+     - 80
    * - ``bv_adm_rls``
      - PASS
      - 53
@@ -326,4 +464,3 @@ Known issues
   ``FORMAL_KNOWN`` of ``formal/formal.mk``, runs in every ``make formal`` and
   is reported there, and its result does not fail the target.
 - No proof covers bv_adm_enq. The commit-path proof assumes its guarantee.
-- The clock gates are held open, so no proof covers a closed gate.

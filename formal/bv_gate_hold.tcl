@@ -1,15 +1,12 @@
-# Run after proc and flatten, with every bv_clk_gate kept as a cell, and
-# before any optimization, so that every register of the RTL is still a
-# $dff, $adff or $aldff cell with its own D and Q. For each gate it asserts
-# that while the gate's enable is low, every flop on its gclk holds D equal to
-# Q, outside an asynchronous reset or load. The cells are added to the RTLIL
-# text of the top module, which is read back in place of the design.
-#
 # usage: tcl bv_gate_hold.tcl <top> <clock> <netlist file> <gates>
 #
 # <gates> is a comma-separated list of glob patterns on the gate instance
 # path. A gate is checked if it matches a pattern and no pattern that starts
 # with "!". Every gate and flop of the design is identified either way.
+#
+# Run right after proc and flatten, with bv_clk_gate kept as a cell. Later
+# optimization can merge flops or fold a load condition into another cell, and
+# the check needs the D and Q of every register as written.
 
 if {$argc != 4} {
     error "usage: tcl bv_gate_hold.tcl <top> <clock> <netlist file> <gates>"
