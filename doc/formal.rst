@@ -159,18 +159,27 @@ together with every helper, so the cone of influence is much smaller than the
 design. Each task is 2-inductive with yices. One task over every gate, run
 before the bv_csr helper was added, spent 6 minutes in its induction step
 before it reached the failure that this helper removes. The model build takes
-most of the time of each task, 45 to 57 s of process time in Yosys before the
+most of the time of each task, 70 to 83 s of process time in Yosys before the
 solver starts. The times of the five tasks under Results come from one run of
 ``make -f formal/formal.mk -j2`` with only these tasks as goals, on the same
-shared machine at a load average near 15. Together they used 384 s of process
-time, and the longest task 83 s.
+shared machine at a load average near 15. Together they used 660 s of process
+time, and the longest task 153 s.
+
+Undefined values are driven freely. The out-of-range bits of every variable
+part select (``$shiftx``, mapped to gates first) and every other ``x`` of the
+netlist become ``$anyseq`` before the logic is optimized, so the proof rests on
+no choice of a don't-care value that synthesis could make differently. This
+frees about 51,000 bits at the formal size, nearly all of them from the part
+selects, and costs time. With the undefined bits resolved by ``opt -full``
+instead, as in the other proofs, the five tasks used 384 s of process time in a
+run on the same machine.
 
 Two enable faults were put into a copy of the RTL and run once, outside
 ``make formal``. With the release lanes left out of ``pwr_pool_en`` the task
 ``commit`` fails on ``u_acct.u_pool_gate``, and with ``rd_en`` left out of the
-head enable of bv_fifo the task ``lanes`` fails on the verdict FIFO's
-``u_ctrl_gate``. A flop clocked from a gate output through an XOR stops
-``lanes`` in the script.
+head enable of bv_fifo the task ``lanes`` fails on the ``u_ctrl_gate`` of a
+FIFO. A flop clocked from a gate output through an XOR stops ``lanes`` in the
+script.
 
 The proof has the following limits:
 
@@ -410,24 +419,24 @@ and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
      - 43
    * - ``bv_gate_hold.commit``
      - PASS
-     - 83
-     - 97
+     - 140
+     - 192
    * - ``bv_gate_hold.csr``
      - PASS
-     - 80
-     - 92
+     - 153
+     - 207
    * - ``bv_gate_hold.lanes``
      - PASS
-     - 73
-     - 90
+     - 124
+     - 152
    * - ``bv_gate_hold.ecn``
      - PASS
-     - 67
-     - 86
+     - 116
+     - 148
    * - ``bv_gate_hold.stat``
      - PASS
-     - 81
-     - 80
+     - 127
+     - 121
    * - ``bv_adm_rls``
      - PASS
      - 53

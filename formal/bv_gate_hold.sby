@@ -30,14 +30,12 @@ hierarchy -top bv_gate_formal
 select -assert-none t:bv_clk_gate
 delete -output
 opt_clean
-opt -full
-opt_expr -mux_undef
+techmap t:$shiftx
 setundef -undriven -anyseq
-opt -full
+opt
 splitcells
 simplemap t:$*dff* t:$ff
-techmap t:$shiftx
-opt -full
+opt
 setundef -anyseq
 
 [files]
