@@ -153,17 +153,18 @@ together with the checks.
 The proof is split into five tasks by the instance path of the gate:
 ``commit``, ``csr``, ``ecn`` and ``stat`` take the gates of those units, and
 ``lanes`` takes every other gate (the request lanes, credits and FIFOs of
-bv_top and the gates of bv_pfc). Every task elaborates the whole of bv_top and
-identifies every gate and flop, but asserts only the checks of its own gates
-together with every helper, so the cone of influence is much smaller than the
-design. Each task is 2-inductive with yices. One task over every gate, run
-before the bv_csr helper was added, spent 6 minutes in its induction step
-before it reached the failure that this helper removes. The model build takes
-most of the time of each task, 70 to 83 s of process time in Yosys before the
-solver starts. The times of the five tasks under Results come from one run of
-``make -f formal/formal.mk -j2`` with only these tasks as goals, on the same
-shared machine at a load average near 15. Together they used 660 s of process
-time, and the longest task 153 s.
+bv_top and the gates of bv_pfc). The patterns split the 252 gates into 36, 122,
+16, 34 and 44, in that order, and each task logs its count. Every task
+elaborates the whole of bv_top and identifies every gate and flop, but asserts
+only the checks of its own gates together with every helper, so the cone of
+influence is much smaller than the design. Each task is 2-inductive with yices.
+One task over every gate, run before the bv_csr helper was added, spent 6
+minutes in its induction step before it reached the failure that this helper
+removes. The model build takes most of the time of each task, 70 to 83 s of
+process time in Yosys before the solver starts. The times of the five tasks
+under Results come from one run of ``make -f formal/formal.mk -j2`` with only
+these tasks as goals, on the same shared machine at a load average near 15.
+Together they used 660 s of process time, and the longest task 153 s.
 
 Undefined values are driven freely. The out-of-range bits of every variable
 part select (``$shiftx``, mapped to gates first) and every other ``x`` of the
