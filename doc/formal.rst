@@ -160,7 +160,7 @@ only the checks of its own gates together with every helper, so the cone of
 influence is much smaller than the design. Each task is 2-inductive with yices.
 One task over every gate, run before the bv_csr helper was added, spent 6
 minutes in its induction step before it reached the failure that this helper
-removes. The model build takes most of the time of each task, 70 to 83 s of
+removes. The model build takes most of the time of each task, 74 to 90 s of
 process time in Yosys before the solver starts. The times of the five tasks
 under Results come from one run of ``make -f formal/formal.mk -j2`` with only
 these tasks as goals, on the same shared machine at a load average near 15.
