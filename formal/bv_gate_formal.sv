@@ -128,6 +128,8 @@ module bv_gate_formal (
   input wire [STRB_W-1:0] pstrb;
   input wire [2:0] pprot;
 
+  // outputs are ports, so every register that reaches one is kept until the
+  // gate checks are built
   output wire irq;
   output wire enq0_ready;
   output wire enq1_ready;
