@@ -24,7 +24,9 @@ cutpoint w:u_enq.*u_fwd_*.sum w:u_enq.*u_fwd_*.carry
 cutpoint w:u_enq.*u_grp*.fit_res w:u_enq.*u_grp*.full_res w:u_enq.*u_grp*.pool_ok w:u_enq.*u_grp*.hdrm_ok
 cutpoint w:u_enq.*u_grp*.shared_* w:u_enq.*u_grp*.part_g?
 cutpoint w:u_enq.*u_que*.thresh_ok w:u_enq.*u_que*.part_q?
-~rooms: cutpoint w:u_enq.case_us_* w:u_enq.case_uh_* w:u_enq.case_pools_*
+~rooms: cutpoint w:u_enq.gr_rem_* w:u_enq.us_len_* w:u_enq.us_part_* w:u_enq.us_thresh_*
+~rooms: cutpoint w:u_enq.uh_len_* w:u_enq.uh_part_* w:u_enq.uh_thresh_* w:u_enq.uh_pool_*
+~rooms: cutpoint w:u_enq.pools_*
 prep -top bv_adm_enq_formal
 flatten
 wreduce

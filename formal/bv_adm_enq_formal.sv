@@ -122,7 +122,7 @@ module bv_adm_enq_formal (
       .enq_qs_s2       (enq_qs_s2)
   );
 
-  // the lane 1 pool rooms of every case of lane 0, proven alone and assumed with the wires cut
+  // carry-save steps of the lane 1 pool rooms, proven alone and assumed with their outputs cut
 `ifdef ENQ_ROOMS
   localparam ROOMS_ASSUME = 0;
 `else
@@ -133,21 +133,41 @@ module bv_adm_enq_formal (
       .ROOM_W(ROOM_W),
       .ASSUME(ROOMS_ASSUME)
   ) u_rooms (
-      .len0            (enq_len_s2[0+:LEN_W]),
-      .us_sum          (u_enq.us_sum),
-      .us_carry        (u_enq.us_carry),
-      .uh_sum          (u_enq.uh_sum),
-      .uh_carry        (u_enq.uh_carry),
-      .gr0_sum         (u_enq.gr0_sum),
-      .gr0_carry       (u_enq.gr0_carry),
-      .gs0_sum         (u_enq.gs0_sum),
-      .gs0_carry       (u_enq.gs0_carry),
-      .case_us_sum     (u_enq.case_us_sum),
-      .case_us_carry   (u_enq.case_us_carry),
-      .case_uh_sum     (u_enq.case_uh_sum),
-      .case_uh_carry   (u_enq.case_uh_carry),
-      .case_pools_sum  (u_enq.case_pools_sum),
-      .case_pools_carry(u_enq.case_pools_carry)
+      .len0                (enq_len_s2[0+:LEN_W]),
+      .us_sum              (u_enq.us_sum),
+      .us_carry            (u_enq.us_carry),
+      .uh_sum              (u_enq.uh_sum),
+      .uh_carry            (u_enq.uh_carry),
+      .gr0_sum             (u_enq.gr0_sum),
+      .gr0_carry           (u_enq.gr0_carry),
+      .gs0_sum             (u_enq.gs0_sum),
+      .gs0_carry           (u_enq.gs0_carry),
+      .gr_rem_sum          (u_enq.gr_rem_sum),
+      .gr_rem_carry        (u_enq.gr_rem_carry),
+      .us_len_sum          (u_enq.us_len_sum),
+      .us_len_carry        (u_enq.us_len_carry),
+      .us_part_sum         (u_enq.us_part_sum),
+      .us_part_carry       (u_enq.us_part_carry),
+      .us_thresh_sum       (u_enq.us_thresh_sum),
+      .us_thresh_carry     (u_enq.us_thresh_carry),
+      .uh_len_sum          (u_enq.uh_len_sum),
+      .uh_len_carry        (u_enq.uh_len_carry),
+      .uh_part_sum         (u_enq.uh_part_sum),
+      .uh_part_carry       (u_enq.uh_part_carry),
+      .uh_thresh_len_sum   (u_enq.uh_thresh_len_sum),
+      .uh_thresh_len_carry (u_enq.uh_thresh_len_carry),
+      .uh_thresh_part_sum  (u_enq.uh_thresh_part_sum),
+      .uh_thresh_part_carry(u_enq.uh_thresh_part_carry),
+      .uh_pool_len_sum     (u_enq.uh_pool_len_sum),
+      .uh_pool_len_carry   (u_enq.uh_pool_len_carry),
+      .uh_pool_part_sum    (u_enq.uh_pool_part_sum),
+      .uh_pool_part_carry  (u_enq.uh_pool_part_carry),
+      .pools_none_sum      (u_enq.pools_none_sum),
+      .pools_none_carry    (u_enq.pools_none_carry),
+      .pools_len_sum       (u_enq.pools_len_sum),
+      .pools_len_carry     (u_enq.pools_len_carry),
+      .pools_part_sum      (u_enq.pools_part_sum),
+      .pools_part_carry    (u_enq.pools_part_carry)
   );
 
 `ifndef ENQ_ROOMS
@@ -194,7 +214,8 @@ module bv_adm_enq_formal (
   );
 `endif
 
-  // leaf blocks are cut and replaced by their proven contracts
+  // leaf blocks are cut and replaced by their proven contracts, which the rooms need not
+`ifndef ENQ_ROOMS
   genvar lane;
   genvar kase;
 
@@ -437,5 +458,6 @@ module bv_adm_enq_formal (
       .part_qr      (u_enq.u_que1.part_qr),
       .part_qs      (u_enq.u_que1.part_qs)
   );
+`endif
 
 endmodule

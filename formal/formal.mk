@@ -7,8 +7,13 @@ FORMAL_PROOFS := \
 	bv_commit_acct.prove \
 	bv_top_lanes.order \
 	bv_top_lanes.ready \
+	bv_adm_enq.lane1 \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
 	bv_adm_rls \
+	bv_adm_enq.fits \
+	bv_adm_enq.split \
+	bv_adm_enq.rooms \
+	bv_adm_enq.lane0 \
 	bv_pfc_xoff \
 	bv_adm_fwd \
 	bv_adm_que \
