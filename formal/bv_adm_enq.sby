@@ -13,11 +13,11 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-rooms: read_slang -D ENQ_ROOMS --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
-split: read_slang -D ENQ_TERM=0 --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
-fits: read_slang -D ENQ_TERM=1 --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
-lane0: read_slang -D ENQ_TERM=2 --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
-lane1: read_slang -D ENQ_TERM=3 --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
+rooms: read_slang -D ENQ_ROOMS --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_window.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
+split: read_slang -D ENQ_TERM=0 --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_window.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
+fits: read_slang -D ENQ_TERM=1 --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_window.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
+lane0: read_slang -D ENQ_TERM=2 --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_window.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
+lane1: read_slang -D ENQ_TERM=3 --top bv_adm_enq_formal -I rtl/include rtl/bv_adm_fwd.v rtl/bv_adm_grp.v rtl/bv_adm_que.v rtl/bv_adm_enq.v bv_adm_fwd_contract.sv bv_adm_grp_contract.sv bv_adm_que_contract.sv bv_adm_enq_rooms.sv bv_adm_enq_spec.sv bv_adm_enq_window.sv bv_adm_enq_contract.sv bv_adm_enq_formal.sv
 hierarchy -top bv_adm_enq_formal
 proc
 cutpoint w:u_enq.*u_fwd_*.sum w:u_enq.*u_fwd_*.carry
@@ -40,5 +40,6 @@ bv_adm_grp_contract.sv
 bv_adm_que_contract.sv
 bv_adm_enq_rooms.sv
 bv_adm_enq_spec.sv
+bv_adm_enq_window.sv
 bv_adm_enq_contract.sv
 bv_adm_enq_formal.sv

@@ -138,13 +138,26 @@ module bv_adm_enq_contract #(
       .spec_qs         (spec_qs)
   );
 
-  // rooms within the S1 saturation window
-  function automatic in_window;
-    input [ROOM_W-1:0] room;
-    begin
-      in_window = $signed(room) >= -128 && $signed(room) <= 256;
-    end
-  endfunction
+  wire in_domain;
+
+  bv_adm_enq_window #(
+      .ROOM_W(ROOM_W),
+      .PART_W(PART_W)
+  ) u_window (
+      .enq_len_s2     (enq_len_s2),
+      .enq_len_pair_s2(enq_len_pair_s2),
+      .enq_live_s2    (enq_live_s2),
+      .enq_lossless_s2(enq_lossless_s2),
+      .enq_room_gr_s2 (enq_room_gr_s2),
+      .enq_room_gs_s2 (enq_room_gs_s2),
+      .enq_room_gh_s2 (enq_room_gh_s2),
+      .enq_room_qr_s2 (enq_room_qr_s2),
+      .enq_room_qs_s2 (enq_room_qs_s2),
+      .pool_room_us_s2(pool_room_us_s2),
+      .pool_room_uh_s2(pool_room_uh_s2),
+      .enq_same_grp_s2(enq_same_grp_s2),
+      .in_window      (in_domain)
+  );
 
   function automatic [VAL_W-1:0] charge;
     input [LEN_W-1:0] cells;
@@ -174,7 +187,6 @@ module bv_adm_enq_contract #(
     end
   endfunction
 
-  reg in_domain;
   reg [NUM_TERMS-1:0] term_holds;
   reg [VAL_W-1:0] lane_gr[0:1];
   reg [VAL_W-1:0] lane_gs[0:1];
@@ -182,19 +194,6 @@ module bv_adm_enq_contract #(
   reg [VAL_W-1:0] lane_qr[0:1];
 
   always @(*) begin
-    in_domain = enq_live_s2 == 2'b00 || (in_window(pool_room_us_s2) && in_window(pool_room_uh_s2));
-    in_domain = in_domain && (enq_live_s2 != 2'b11 || (enq_len_pair_s2 ==
-        {1'b0, enq_len_s2[0+:LEN_W]} + {1'b0, enq_len_s2[LEN_W+:LEN_W]} &&
-        (!enq_same_grp_s2 || enq_lossless_s2[0] == enq_lossless_s2[1])));
-    for (int lane = 0; lane < 2; lane++) begin
-      in_domain = in_domain && (!enq_live_s2[lane] || (enq_len_s2[LEN_W*lane+:LEN_W] != 0 &&
-          in_window(enq_room_gr_s2[ROOM_W*lane+:ROOM_W]) &&
-          in_window(enq_room_gs_s2[ROOM_W*lane+:ROOM_W]) &&
-          in_window(enq_room_gh_s2[ROOM_W*lane+:ROOM_W]) &&
-          in_window(enq_room_qr_s2[ROOM_W*lane+:ROOM_W]) &&
-          in_window(enq_room_qs_s2[ROOM_W*lane+:ROOM_W])));
-    end
-
     // an admitted request is live and answered ADMIT, and its parts fill both views
     term_holds[0] = 1'b1;
     for (int lane = 0; lane < 2; lane++) begin

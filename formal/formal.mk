@@ -14,6 +14,7 @@ FORMAL_PROOFS := \
 	bv_adm_enq.split \
 	bv_adm_enq.rooms \
 	bv_adm_enq.lane0 \
+	bv_adm_enq_window \
 	bv_pfc_xoff \
 	bv_adm_fwd \
 	bv_adm_que \
