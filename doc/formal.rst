@@ -45,6 +45,13 @@ a reserve or a limit below its use is covered.
      - bv_adm_fwd, bv_adm_grp, bv_adm_que, bv_adm_ret, bv_adm_rls, bv_acct
      - nothing. Each contract holds only inside the input window its caller
        guarantees, and the caller asserts that window.
+   * - ``bv_adm_enq_formal``
+     - bv_adm_enq
+     - the proven contracts of bv_adm_fwd, bv_adm_grp and bv_adm_que, and the
+       carry-save steps proven by the ``rooms`` task of the same proof
+   * - ``bv_adm_enq_window_formal``
+     - bv_adm
+     - nothing beyond reset. Every input of bv_adm is free.
 
 The configuration rule is stated on the counts the harness can see. In every
 cycle, the sum over the groups of ``max(reserve, GR)``, plus
@@ -137,6 +144,13 @@ Proofs
    * - ``bv_adm_que``
      - bv_adm_que gives the queue reserve split and the threshold check.
      - smtbmc bitwuzla, one step
+   * - ``bv_adm_enq``
+     - bv_adm_enq gives the enqueue guarantee of both lanes and the verdicts
+       and parts of the specification's enqueue rule, lane 1 after lane 0.
+     - smtbmc bitwuzla, one step per task
+   * - ``bv_adm_enq_window``
+     - bv_adm presents bv_adm_enq the operand window of its contract.
+     - smtbmc yices, k-induction, depth 2
    * - ``bv_acct_slots``
      - every update slot of bv_acct carries the whole change of the counter it
        targets.
@@ -165,15 +179,13 @@ taken right after elaboration, before any optimization. Taken after ``prep``,
 Yosys can merge a contract with the logic it replaces, so the assumption
 becomes a constant and the cut net is left free.
 
-The enqueue decision bv_adm_enq is cut in ``bv_commit_acct`` as well, and no
-proof of it runs. In its place the commit-path proof assumes the enqueue
-guarantee: an admitted request is live and answered ``ADMIT``, its reserve,
-shared and headroom parts add up to its length and so do its queue parts, and
-the charges of the batch in S3 leave ``GR``, ``GH``, ``QR``, ``US`` and ``UH``
-at or below the larger of their count and the limit the batch read. The proofs
-of bv_adm_grp and bv_adm_que show the split of one lane for the rooms it is
-given, but the forwarding into those rooms and the second lane are covered by
-no proof. The guarantee is checked in simulation by
+The enqueue decision bv_adm_enq is cut in ``bv_commit_acct`` as well. In its
+place the commit-path proof assumes the enqueue guarantee: an admitted request
+is live and answered ``ADMIT``, its reserve, shared and headroom parts add up
+to its length and so do its queue parts, and the charges of the batch in S3
+leave ``GR``, ``GH``, ``QR``, ``US`` and ``UH`` at or below the larger of their
+count and the limit the batch read. Enqueue decision below gives the part of
+it that is proven. The guarantee is checked in simulation by
 ``a_formal_enqueue_split`` and ``a_formal_enqueue_fits`` and by the model
 comparison.
 
@@ -193,6 +205,84 @@ bounded check from reset had not finished step 5 after 15 minutes. The
 proof stays in ``make formal``, where it ends in a time-out and fails the
 target, so conservation and the absence of underflow are not proven. They are
 checked in every simulation by the twins below.
+
+Enqueue decision
+~~~~~~~~~~~~~~~~
+
+``bv_adm_enq`` proves bv_adm_enq alone, with every input free. Its contract
+(``formal/bv_adm_enq_contract.sv``) is stated at the ports where
+``bv_commit_acct`` cuts the block and holds inside an operand window. A lane is
+live when its request is valid and well formed. In the window every live lane
+has a length above zero and rooms within the S1 saturation window (-128 to
+256), the pool rooms lie in that window when a lane is live, and when both lanes
+are live the pair length is the sum of their lengths and two requests of one
+group agree on lossless. ``bv_adm_enq_window`` proves that bv_adm presents this
+window in every cycle after reset for any input, and in the reset cycle no lane
+is live, so the contract holds in every cycle of bv_commit.
+
+Inside the window the contract has four terms, and each is proven by its own
+task. A fifth task proves a lemma the others assume.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+   * - ``split``
+     - An admitted lane is live and answered ``ADMIT``, its ``GR``, ``GS`` and
+       ``GH`` parts add up to its length, and so do its ``QR`` and ``QS``
+       parts.
+   * - ``fits``
+     - The admitted charges fit the rooms forwarded past the batch in S3 (the
+       S2 room plus the returns and less the charges of the lanes of that batch
+       that hit it). A charge fits a room when it is at most the room, and zero
+       when the room is negative. The ``GR``, ``GH`` and ``QR`` charges of a
+       lane fit its own room, or both lanes together fit the room of lane 0
+       when lane 0 is admitted and the two share the group or queue. The
+       ``GS`` charges of both lanes together fit the ``US`` room and their
+       ``GH`` charges the ``UH`` room.
+   * - ``lane0``
+     - The admit bit of lane 0 and, when it is live, its verdict and five parts
+       equal those of the specification's enqueue rule.
+   * - ``lane1``
+     - The same for lane 1, which sees the charges of an admitted lane 0 in
+       both pools and, when they share it, in the group or queue.
+   * - ``rooms``
+     - Each of the thirteen carry-save steps that form the pool rooms of lane
+       1 for the cases of lane 0 carries the sum it stands for, modulo 2^13.
+
+The rule is written in ``formal/bv_adm_enq_spec.sv`` at the word level, after
+the enqueue rule and ordering rules 2 and 4 of the interface specification. It
+takes every counter as the room forwarded past the batch in S3 and takes the
+threshold rooms (``TG - GS`` and ``TQ - QS``) as presented. How the thresholds
+are formed, and at which lag, is left to bv_adm_operands and is not covered
+here.
+
+The leaf blocks are cut right after elaboration, as in the commit path, and
+their proven contracts are assumed in place of 12 bv_adm_fwd, 11 bv_adm_grp and
+3 bv_adm_que instances. The ``rooms`` task assumes no contract. The other four
+tasks cut the outputs of the thirteen steps and assume the lemma in their
+place. With the steps left in, the ``split`` task took 231 s of process time.
+Splitting ``lane1`` by the case of lane 0 was tried and took longer in total.
+Each task was also run once against a changed copy of bv_adm_enq (a wrong pool
+room in one case of lane 0, a lane 1 part not reduced by lane 0, swapped drop
+priorities of lane 0 and a wrong carry-in in one step), and every change failed
+the task that covers it. A window narrowed to -127 fails ``bv_adm_enq_window``
+in the same way.
+
+The ``split`` term is the split half of the guarantee that ``bv_commit_acct``
+assumes, at the same signals, so that half is proven. The charge half
+cannot be proven at the cut in the form assumed there, because it compares the
+batch in S3 with the counters of bv_acct. What holds at the cut is the
+``fits`` term. It gives the assumed form when the forwarded room of every live
+lane equals the limit its batch read less the count the batch meets in S3, and
+when two lanes that share a group or queue are given equal rooms. Saturation
+keeps the bound. A difference above 256 is saturated to 256, which only lowers
+the room, and one below -128 is saturated to -128, which the returns of one
+batch (at most 126 cells) cannot lift above zero. Both conditions are
+properties of bv_adm_operands and bv_acct that no proof covers.
+The contract can be instantiated with ``ASSUME`` set at the cut in place of the
+split half.
 
 Request lanes
 ~~~~~~~~~~~~~
@@ -254,15 +344,18 @@ compiled into every top-level Verilator test build.
        ``a_ready_held``
 
 The simulation twins keep every request in flight rather than one picked
-request. The helper assertions and the contracts of the leaf and
-decision blocks have no concurrent twin.
+request. The helper assertions, the contracts of the leaf and decision blocks
+and the operand window of ``bv_adm_enq_window`` have no concurrent twin. The
+enqueue guarantee is checked in simulation by ``a_formal_enqueue_split`` and
+``a_formal_enqueue_fits``.
 
 Results
 -------
 
-The figures below come from one run of ``taskset -c 0,1 make formal`` on a
-machine whose eight cores were shared with other jobs at a load average near
-28, so the wall times are longer than on two idle cores. Process time is the
+The figures below, except those of ``bv_adm_enq``, come from one run of
+``taskset -c 0,1 make formal`` on a machine whose eight cores were shared with
+other jobs at a load average near 28, so the wall times are longer than on two
+idle cores. Process time is the
 CPU time SymbiYosys reports for the proof's own processes. The run took 721 s
 and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
 400 s of process time together.
@@ -314,9 +407,38 @@ and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
      - PASS
      - 0
      - 1
+   * - ``bv_adm_enq.lane1``
+     - PASS
+     - 218
+     - 259
+   * - ``bv_adm_enq.fits``
+     - PASS
+     - 40
+     - 51
+   * - ``bv_adm_enq.split``
+     - PASS
+     - 26
+     - 35
+   * - ``bv_adm_enq.rooms``
+     - PASS
+     - 28
+     - 39
+   * - ``bv_adm_enq.lane0``
+     - PASS
+     - 13
+     - 18
+   * - ``bv_adm_enq_window``
+     - PASS
+     - 4
+     - 8
 
 The largest ``bv_adm_grp`` tasks are ``hdrm4`` and three of the four ``hdrm6``
 tasks, at 53 to 58 s of process time each.
+
+The ``bv_adm_enq`` rows come from a later run of only those six proofs, with
+``make -j2`` at a load average near 16. They used 329 s of process time
+together and 260 s of wall time. In two earlier runs ``lane1`` took 176 s and
+245 s of process time.
 
 Known issues
 ------------
@@ -325,5 +447,7 @@ Known issues
   of underflow in the commit path are not proven. It is listed in
   ``FORMAL_KNOWN`` of ``formal/formal.mk``, runs in every ``make formal`` and
   is reported there, and its result does not fail the target.
-- No proof covers bv_adm_enq. The commit-path proof assumes its guarantee.
+- The charge half of the enqueue guarantee is proven against the forwarded
+  rooms only. That the rooms match the counters of bv_acct is not proven, so
+  ``bv_commit_acct`` still assumes it (see Enqueue decision).
 - The clock gates are held open, so no proof covers a closed gate.
