@@ -212,17 +212,11 @@ module bv_adm_enq_contract #(
       lane_gh[lane] = charge(enq_gh_s2[LEN_W*lane+:LEN_W], enq_admit_s2[lane]);
       lane_qr[lane] = charge(enq_qr_s2[LEN_W*lane+:LEN_W], enq_admit_s2[lane]);
     end
-    term_holds[1] = fits_lanes(
-        enq_admit_s2[0] && enq_same_grp_s2, lane_gr[0], lane_gr[1], spec_room_gr
-    ) && fits_lanes(
-        enq_admit_s2[0] && enq_same_grp_s2, lane_gh[0], lane_gh[1], spec_room_gh
-    ) && fits_lanes(
-        enq_admit_s2[0] && enq_same_que_s2, lane_qr[0], lane_qr[1], spec_room_qr
-    ) && fits(
-        lane_gs[0] + lane_gs[1], spec_room_us
-    ) && fits(
-        lane_gh[0] + lane_gh[1], spec_room_uh
-    );
+    term_holds[1] =
+        fits_lanes(enq_admit_s2[0] && enq_same_grp_s2, lane_gr[0], lane_gr[1], spec_room_gr) &&
+        fits_lanes(enq_admit_s2[0] && enq_same_grp_s2, lane_gh[0], lane_gh[1], spec_room_gh) &&
+        fits_lanes(enq_admit_s2[0] && enq_same_que_s2, lane_qr[0], lane_qr[1], spec_room_qr) &&
+        fits(lane_gs[0] + lane_gs[1], spec_room_us) && fits(lane_gh[0] + lane_gh[1], spec_room_uh);
 
     // verdict and parts of the specification, lane 0 and lane 1
     for (int lane = 0; lane < 2; lane++) begin

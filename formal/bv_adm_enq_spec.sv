@@ -158,24 +158,34 @@ module bv_adm_enq_spec #(
     room_uh = forward(pool_room_uh_s2, prev_eff, prev_enq_gh, prev_rel_gh);
     for (int lane = 0; lane < 2; lane++) begin
       room_gr[lane] = forward(
-          enq_room_gr_s2[ROOM_W*lane+:ROOM_W], enq_grp_match_s2[4*lane+:4] & prev_eff,
-          prev_enq_gr, prev_rel_gr
+        enq_room_gr_s2[ROOM_W*lane+:ROOM_W],
+        enq_grp_match_s2[4*lane+:4] & prev_eff,
+        prev_enq_gr,
+        prev_rel_gr
       );
       room_gs[lane] = forward(
-          enq_room_gs_s2[ROOM_W*lane+:ROOM_W], enq_grp_match_s2[4*lane+:4] & prev_eff,
-          prev_enq_gs, prev_rel_gs
+        enq_room_gs_s2[ROOM_W*lane+:ROOM_W],
+        enq_grp_match_s2[4*lane+:4] & prev_eff,
+        prev_enq_gs,
+        prev_rel_gs
       );
       room_gh[lane] = forward(
-          enq_room_gh_s2[ROOM_W*lane+:ROOM_W], enq_grp_match_s2[4*lane+:4] & prev_eff,
-          prev_enq_gh, prev_rel_gh
+        enq_room_gh_s2[ROOM_W*lane+:ROOM_W],
+        enq_grp_match_s2[4*lane+:4] & prev_eff,
+        prev_enq_gh,
+        prev_rel_gh
       );
       room_qr[lane] = forward(
-          enq_room_qr_s2[ROOM_W*lane+:ROOM_W], enq_que_match_s2[4*lane+:4] & prev_eff,
-          prev_enq_qr, prev_rel_qr
+        enq_room_qr_s2[ROOM_W*lane+:ROOM_W],
+        enq_que_match_s2[4*lane+:4] & prev_eff,
+        prev_enq_qr,
+        prev_rel_qr
       );
       room_qs[lane] = forward(
-          enq_room_qs_s2[ROOM_W*lane+:ROOM_W], enq_que_match_s2[4*lane+:4] & prev_eff,
-          prev_enq_qs, prev_rel_qs
+        enq_room_qs_s2[ROOM_W*lane+:ROOM_W],
+        enq_que_match_s2[4*lane+:4] & prev_eff,
+        prev_enq_qs,
+        prev_rel_qs
       );
       start_gr[lane] = room_gr[lane];
       start_gh[lane] = room_gh[lane];
@@ -207,12 +217,10 @@ module bv_adm_enq_spec #(
 
       thresh_ok = take_qs[lane] == 0 || take_qs[lane] <= room_qs[lane];
       pool_ok = rest <= floor_zero(room_us);
-      take_gs[lane] = enq_lossless_s2[lane] ? smaller(
-          rest, smaller(floor_zero(room_gs[lane]), floor_zero(room_us))
-      ) : rest;
+      take_gs[lane] = enq_lossless_s2[lane] ?
+          smaller(rest, smaller(floor_zero(room_gs[lane]), floor_zero(room_us))) : rest;
       take_gh[lane] = rest - take_gs[lane];
-      hdrm_ok = take_gh[lane] == 0 || (take_gh[lane] <= room_gh[lane] &&
-          take_gh[lane] <= room_uh);
+      hdrm_ok = take_gh[lane] == 0 || (take_gh[lane] <= room_gh[lane] && take_gh[lane] <= room_uh);
 
       if (enq_lossless_s2[lane]) begin
         reason[lane] = hdrm_ok ? RSN_ADMIT : RSN_DROP_HDRM;

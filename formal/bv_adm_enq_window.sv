@@ -42,16 +42,14 @@ module bv_adm_enq_window #(
   endfunction
 
   always @(*) begin
-    in_window = enq_live_s2 == 2'b00 || (saturated(pool_room_us_s2) &&
-        saturated(pool_room_uh_s2));
+    in_window = enq_live_s2 == 2'b00 || (saturated(pool_room_us_s2) && saturated(pool_room_uh_s2));
     in_window = in_window && (enq_live_s2 != 2'b11 || (enq_len_pair_s2 ==
         {1'b0, enq_len_s2[0+:LEN_W]} + {1'b0, enq_len_s2[LEN_W+:LEN_W]} &&
         (!enq_same_grp_s2 || enq_lossless_s2[0] == enq_lossless_s2[1])));
     for (int lane = 0; lane < 2; lane++) begin
       in_window = in_window && (!enq_live_s2[lane] || (enq_len_s2[LEN_W*lane+:LEN_W] != 0 &&
-          saturated(enq_room_gr_s2[ROOM_W*lane+:ROOM_W]) &&
-          saturated(enq_room_gs_s2[ROOM_W*lane+:ROOM_W]) &&
-          saturated(enq_room_gh_s2[ROOM_W*lane+:ROOM_W]) &&
+          saturated(enq_room_gr_s2[ROOM_W*lane+:ROOM_W]) && saturated(
+          enq_room_gs_s2[ROOM_W*lane+:ROOM_W]) && saturated(enq_room_gh_s2[ROOM_W*lane+:ROOM_W]) &&
           saturated(enq_room_qr_s2[ROOM_W*lane+:ROOM_W]) &&
           saturated(enq_room_qs_s2[ROOM_W*lane+:ROOM_W])));
     end

@@ -5,9 +5,9 @@ GRP_TASKS := term0 term1 term3 term4 term5 term6 hdrm0 hdrm1 hdrm2 hdrm3 hdrm4 h
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
 	bv_commit_acct.prove \
+	bv_adm_enq.lane1 \
 	bv_top_lanes.order \
 	bv_top_lanes.ready \
-	bv_adm_enq.lane1 \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
 	bv_adm_rls \
 	bv_adm_enq.fits \
