@@ -409,35 +409,35 @@ and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
      - 1
    * - ``bv_adm_enq.lane1``
      - PASS
-     - 218
-     - 259
+     - 234
+     - 278
    * - ``bv_adm_enq.fits``
      - PASS
-     - 40
      - 51
+     - 67
    * - ``bv_adm_enq.split``
      - PASS
-     - 26
-     - 35
+     - 29
+     - 38
    * - ``bv_adm_enq.rooms``
      - PASS
-     - 28
-     - 39
+     - 27
+     - 38
    * - ``bv_adm_enq.lane0``
      - PASS
-     - 13
-     - 18
+     - 11
+     - 15
    * - ``bv_adm_enq_window``
      - PASS
      - 4
-     - 8
+     - 7
 
 The largest ``bv_adm_grp`` tasks are ``hdrm4`` and three of the four ``hdrm6``
 tasks, at 53 to 58 s of process time each.
 
 The ``bv_adm_enq`` rows come from a later run of only those six proofs, with
-``make -j2`` at a load average near 16. They used 329 s of process time
-together and 260 s of wall time. In two earlier runs ``lane1`` took 176 s and
+``make -j2`` at a load average near 14. They used 356 s of process time
+together and 277 s of wall time. In three earlier runs ``lane1`` took 176 to
 245 s of process time.
 
 Known issues
