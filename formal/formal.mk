@@ -6,11 +6,17 @@ GATE_TASKS := commit csr lanes ecn stat
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
 	bv_commit_acct.prove \
+	bv_adm_enq.lane1 \
 	bv_top_lanes.order \
 	bv_top_lanes.ready \
 	$(addprefix bv_gate_hold.,$(GATE_TASKS)) \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
 	bv_adm_rls \
+	bv_adm_enq.fits \
+	bv_adm_enq.split \
+	bv_adm_enq.rooms \
+	bv_adm_enq.lane0 \
+	bv_adm_enq_window \
 	bv_pfc_xoff \
 	bv_adm_fwd \
 	bv_adm_que \
