@@ -116,12 +116,12 @@ its reason.
   longer runs with other engines and depths. It runs in every `make formal`
   and is reported there as a listed known issue. Both properties are checked in
   simulation only, by the bound checkers in every test.
-- No proof covers the enqueue decision of bv_adm (`bv_adm_enq`), whose proof
-  against the specification ran past 30 minutes per task. The commit-path
-  proof assumes its guarantee, which the bound checkers assert in simulation.
-- Every proof holds the clock gates open. That a closed gate changes nothing is
-  checked in simulation only (`a_update_enabled`, `a_change_enabled` and the
-  CG_FORCE comparison run).
+- The enqueue decision (`bv_adm_enq`) is proven to split every admitted
+  packet exactly and to charge no more than the rooms it is given, on both
+  lanes and with the first lane forwarded into the second. That those rooms
+  equal each limit less the count that the batch meets at S3 is not proven,
+  so the commit-path proof still assumes that part of the guarantee. The
+  bound checkers assert it in every simulation.
 - The layout was started on the RTL as it stood before bv_commit, bv_top,
   bv_csr, bv_pfc and the statistics bank were put behind clock gates, and the
   clock-gated RTL has not been laid out. Of the units, bv_csr (WC setup
