@@ -1,0 +1,210 @@
+import cocotb
+import pytest
+
+from model import EnqOp
+
+from tb import mac, runner, scenarios
+from tb.env import Ticket
+from tb.regmap import D
+from tb.scenarios import base_config
+from tb.traffic import Packet
+
+# most events that reach one statistic in a cycle
+EVENT_RATE = 2
+
+# one group per role, every build has priorities 0 to 3 on port 0
+MARKED = (0, 0)
+OVERFLOW = (0, 2)
+PAUSED = (0, 3)
+DROP_QUEUE = (0, 1)
+
+
+def half_range(num_stat):
+    """H of the accumulator width rule in the marking and statistics units: ACC_W = clog2(r * P + 1) + 1."""
+    period = num_stat + (num_stat + 1) // 2
+    width = (EVENT_RATE * period).bit_length() + 1
+    return 1 << (width - 1)
+
+
+def flush_config(env):
+    """Queue 0 marks every release, group 2 overflows its zero headroom limit, group 3 sits in XOFF."""
+    config = base_config(env)
+    config.shared = 0
+    config.hdrm = 16
+    config.gprof[0].update(reserve=env.cells // 4, lossless=0)
+    config.gprof[1].update(reserve=0, lossless=1, alpha=0, hdrm_limit=0)
+    config.gprof[2].update(reserve=0, lossless=1, alpha=0, hdrm_limit=8)
+    config.gprof[3].update(reserve=0, lossless=0)
+    config.qprof[0].update(reserve=env.cells // 2, ecn=1, curve=0)
+    config.qprof[1].update(reserve=0)
+    config.curves[0] = dict(k=[0] * 5, p=[0] * 4, slope=[0] * 4)
+    for port in range(env.ports):
+        config.gsel[port] = [3] * env.prios
+        config.qsel[port] = [1] * env.prios
+    config.gsel[MARKED[0]][MARKED[1]] = 0
+    config.gsel[OVERFLOW[0]][OVERFLOW[1]] = 1
+    config.gsel[PAUSED[0]][PAUSED[1]] = 2
+    config.qsel[MARKED[0]][MARKED[1]] = 0
+    config.pfc[PAUSED[0]].update(enable=1, quanta=0x40, refresh=0)
+    assert config.obeys_rule()
+    return config
+
+
+class ReadWindow:
+    """Checks each watched read-to-clear value against the model's count in some cycle of the access."""
+
+    def __init__(self, env, targets):
+        self.env = env
+        self.targets = dict(targets)
+        self.open = {}
+        self.reads = 0
+        self.nonzero = 0
+        env.sample_hooks.append(self.sample)
+        env.retire_hooks.append(self.retire)
+
+    def counted(self, address):
+        model = self.env.model
+        name, index = self.targets[address]
+        if index is None:
+            return model._errors[name].counted[0]
+        if name == "g_xoff_cycles":
+            return model.stat(name, index)
+        return model._stats[name].counted[model._index(index)]
+
+    def sample(self, edge):
+        txn = self.env.apb.current
+        if txn is not None and not txn.write and txn.address in self.targets:
+            self.open.setdefault(txn, []).append(self.counted(txn.address))
+
+    def retire(self, edge):
+        for txn in [txn for txn in self.open if txn.done]:
+            window = self.open.pop(txn) + [self.counted(txn.address)]
+            name, index = self.targets[txn.address]
+            if txn.pslverr:
+                self.env.sb.error("read of %s%s answered pslverr" % (name, index))
+                continue
+            before = self.env.sb.rc_sum[txn.address] - txn.data
+            allowed = sorted(set(value - before for value in window))
+            self.reads += 1
+            self.nonzero += txn.data != 0
+            if txn.data not in allowed:
+                self.env.sb.error("%s%s read at edge %d (access from edge %d): %d, the model counts one of %s "
+                                  "unread events over the access" % (name, index, edge, txn.start_edge,
+                                                                      txn.data, allowed))
+
+
+class Sources:
+    """Request sources of the four lanes, switched between marking and overflow traffic."""
+
+    def __init__(self, env):
+        self.env = env
+        self.mode = None
+        self.rng = env.rng
+        for lane in env.enq:
+            lane.source = self.enqueue
+
+    def enqueue(self, lane):
+        if self.mode == "mark":
+            fields = (MARKED[0], MARKED[1], MARKED[0], MARKED[1], 1, 1)
+        else:
+            fields = (OVERFLOW[0], OVERFLOW[1], DROP_QUEUE[0], DROP_QUEUE[1], self.rng.randrange(1, 64), 0)
+        op = EnqOp(*fields[:5], self.env.next_tag())
+        return Ticket("enq", op, Packet(*fields, op.tag), False)
+
+
+async def sweep_entry(env, address, rate, label):
+    """Reads of one entry at gaps that walk its flush through every offset from the read, traffic running."""
+    num_stat = env.regs.num_stat
+    earliest = -(-half_range(num_stat) // rate)
+    # an even gap moves the flush pointer by an odd number of entries from one read to the next, so the
+    # reads of one gap meet every position of the pointer in num_stat reads
+    gaps = [gap for gap in range(earliest, earliest + num_stat + 4) if gap % 2 == 0]
+    reads = [env.submit(False, address)]
+    await env.until(lambda: reads[0].done, 50, "first read of %s" % label)
+    target = env.edge
+    for gap in gaps:
+        for _ in range(num_stat):
+            target += gap
+            await env.until(lambda: env.edge >= target, gap + 2, "gap before a read")
+            reads.append(env.submit(False, address))
+    await env.until(lambda: reads[-1].done, 50, "last read of %s" % label)
+    env.log.info("%s: %d reads at gaps %d to %d, %d returned events", label, len(reads), gaps[0], gaps[-1],
+                 sum(1 for txn in reads if txn.data))
+    return reads
+
+
+async def flush_phases(env, part):
+    regs = env.regs
+    config = flush_config(env)
+    await env.apply(config)
+    env.set_ready(vrd=1.0, rsp=1.0)
+    env.check_ready_high = True
+    env.mac.open()
+
+    # one cell in headroom keeps group 3 in XOFF for the whole test
+    held = await env.send(PAUSED[0], PAUSED[1], DROP_QUEUE[0], DROP_QUEUE[1], 1)
+    env.check(held.admitted, "headroom packet of group %s not admitted" % (PAUSED,))
+    # kept out of the buffer, so the random releases below never return it
+    env.buffer.take(held.packet)
+    await env.cycles(8)
+    env.check(env.model.counter("g_xoff", PAUSED) == 1, "group %s not in XOFF with a cell in headroom" % (PAUSED,))
+
+    targets = {
+        regs.qstat(MARKED[0], MARKED[1], "MARKS"): ("q_marks", MARKED),
+        regs.qstat(DROP_QUEUE[0], DROP_QUEUE[1], "DROPS"): ("q_drops", DROP_QUEUE),
+        regs.gstat(OVERFLOW[0], OVERFLOW[1], "HDRM_OVF"): ("g_hdrm_ovf", OVERFLOW),
+        regs.gstat(PAUSED[0], PAUSED[1], "XOFF_CYCLES"): ("g_xoff_cycles", PAUSED),
+        D["REG_HDRM_OVF_COUNT"]: ("hdrm_ovf", None),
+    }
+    window = ReadWindow(env, targets)
+    sources = Sources(env)
+
+    if part == "marks":
+        # two marks per cycle: every admitted cell of queue 0 is released with ect set at the next chance
+        sources.mode = "mark"
+        env.set_traffic(enq=1.0, rel=1.0)
+        await env.cycles(40)
+        before = env.model.stat("q_marks", MARKED)
+        start = env.edge
+        await sweep_entry(env, regs.qstat(MARKED[0], MARKED[1], "MARKS"), EVENT_RATE, "Q_MARKS%s" % (MARKED,))
+        marks = env.model.stat("q_marks", MARKED) - before
+        env.check(marks >= 1.9 * (env.edge - start), "only %d marks in %d cycles" % (marks, env.edge - start))
+        env.set_traffic(enq=0.0)
+        await env.until(lambda: env.buffer.packets == 0 and env.lanes_idle() and env.sb.pending() == 0, 2000,
+                        "marked packets to drain")
+        env.set_traffic(rel=0.0)
+    else:
+        # two overflows per cycle, each counted in Q_DROPS, G_HDRM_OVF and HDRM_OVF_COUNT
+        sources.mode = "overflow"
+        env.set_traffic(enq=1.0)
+        await env.cycles(20)
+        for address in (regs.qstat(DROP_QUEUE[0], DROP_QUEUE[1], "DROPS"),
+                        regs.gstat(OVERFLOW[0], OVERFLOW[1], "HDRM_OVF"), D["REG_HDRM_OVF_COUNT"]):
+            await sweep_entry(env, address, EVENT_RATE, "%s%s" % targets[address])
+        # one XOFF cycle per cycle
+        await sweep_entry(env, regs.gstat(PAUSED[0], PAUSED[1], "XOFF_CYCLES"), 1, "G_XOFF_CYCLES%s" % (PAUSED,))
+        env.set_traffic(enq=0.0)
+
+    await env.drain()
+    env.check_ready_high = False
+    env.buffer.store(held.packet)
+    summary = "statistics flush (%s): %d watched reads, %d with events" % (part, window.reads, window.nonzero)
+    env.log.info(summary)
+    print(summary)
+    env.check(window.reads > 0, "no watched read completed")
+    await scenarios.finish_random(env)
+
+
+@cocotb.test()
+async def stat_flush_overflow(dut):
+    await mac.run(dut, flush_phases, part="overflow")
+
+
+@cocotb.test()
+async def stat_flush_marks(dut):
+    await mac.run(dut, flush_phases, part="marks")
+
+
+@pytest.mark.parametrize("part, seed", [("overflow", 1101), ("marks", 1102)])
+def test_stat_flush(part, seed):
+    runner.run("min", "test_top_stat_flush", "stat_flush_" + part, seed)
