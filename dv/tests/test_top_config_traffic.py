@@ -4,11 +4,13 @@ import cocotb
 import pytest
 
 from tb import mac, runner, scenarios
-from tb.config import random_config
+from tb.config import random_config, slope, slope_term
 from tb.regmap import D
 
 # every size in the shrink, wait, grow order of the configuration rule
 SIZES = ("shared", "hdrm", "greserve", "qreserve")
+SHIFT_MAX = 15
+PROB_MAX = 0xFFFF
 
 
 class Commits:
@@ -173,6 +175,17 @@ def mutate(env, nominal, kind):
             config.gsel[port][prio] = rng.randrange(D["NUM_GPROF"])
         else:
             config.qsel[port][prio] = rng.randrange(D["NUM_QPROF"])
+    elif kind == "curve":
+        # steps and saturated slopes, so a release that reads the wrong set gets the other mark
+        knees = sorted(rng.choice((0, 1, top, rng.randrange(0, 64), rng.randrange(0, env.cells))) for _ in range(5))
+        if rng.random() < 0.4:
+            knees = [knees[0]] * 5
+        terms = [rng.choice((0, slope_term(SHIFT_MAX, 0), slope_term(SHIFT_MAX, 1), slope_term(0, 0),
+                             slope_term(rng.randrange(SHIFT_MAX + 1), rng.randrange(2))))
+                 for _ in range(8)]
+        config.curves[rng.randrange(D["NUM_CURVES"])] = dict(
+            k=knees, p=[rng.choice((0, PROB_MAX, rng.randrange(PROB_MAX + 1))) for _ in range(4)],
+            slope=[slope(terms[2 * i], terms[2 * i + 1]) for i in range(4)])
     else:
         prof = rng.choice(config.qprof)
         prof["ecn"] = rng.randrange(2)
@@ -187,6 +200,8 @@ MIXES = {
     "sizes": (("shrink", 4), ("grow", 3), ("threshold", 2), ("select", 1), ("marking", 1)),
     # PFC fields, lossless flags and thresholds, committed while the PFC streams stall
     "pfc": (("pfc", 4), ("threshold", 4), ("shrink", 1), ("grow", 1)),
+    # curve contents, ECN and EWMA enables and the weight, while both release lanes mark
+    "curves": (("curve", 6), ("marking", 3), ("threshold", 1)),
 }
 
 
@@ -207,6 +222,7 @@ async def commits_under_traffic(env, mix, cycles):
     commits = Commits(env)
     watch = XoffWatch(env, commits)
     env.traffic.keep_spare()
+    env.traffic.ect = 0.9
     env.count_errors = 0.02
     env.malformed_releases = 0.01
     env.apb.gap = 0.0
@@ -284,7 +300,13 @@ async def config_pfc(dut):
     await mac.run(dut, commits_under_traffic, mix="pfc", cycles=CYCLES[os.environ["BV_BUILD"]])
 
 
+@cocotb.test()
+async def config_curves(dut):
+    await mac.run(dut, commits_under_traffic, mix="curves", cycles=CYCLES[os.environ["BV_BUILD"]])
+
+
 @pytest.mark.parametrize("mix, build, seed", [
-    ("sizes", "min", 1201), ("sizes", "default", 1202), ("pfc", "min", 1203), ("pfc", "default", 1204)])
+    ("sizes", "min", 1201), ("sizes", "default", 1202), ("pfc", "min", 1203), ("pfc", "default", 1204),
+    ("curves", "min", 1205)])
 def test_config_traffic(mix, build, seed):
     runner.run(build, "test_top_config_traffic", "config_" + mix, seed)
