@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from model import EnqOp
+from model import EnqOp, RelOp
 
 from tb import mac, runner, scenarios
 from tb.env import Ticket
@@ -17,6 +17,8 @@ MARKED = (0, 0)
 OVERFLOW = (0, 2)
 PAUSED = (0, 3)
 DROP_QUEUE = (0, 1)
+# holds nothing, so every release charged to it answers COUNT
+EMPTY = (0, 1)
 
 
 def half_range(num_stat):
@@ -93,6 +95,32 @@ class ReadWindow:
                                                                       txn.data, allowed))
 
 
+class IrqPin:
+    """irq in every cycle against the model, which sets a status bit in cycle n + 4 for an error of batch n."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = 0
+        self.high = 0
+        self.rises = 0
+        self.falls = 0
+        self.last = 0
+        env.sample_hooks.append(self.sample)
+
+    def sample(self, edge):
+        env = self.env
+        seen = env.read_irq()
+        expected = env.model.irq()
+        self.cycles += 1
+        self.high += seen
+        self.rises += seen and not self.last
+        self.falls += self.last and not seen
+        self.last = seen
+        if seen != expected:
+            env.sb.error("irq in cycle %d: %d, the model gives %d from IRQ_STATUS %#x and IRQ_ENABLE %#x"
+                         % (edge, seen, expected, env.model.irq_status(), env.model._irq_enable))
+
+
 class Sources:
     """Request sources of the four lanes, switched between marking and overflow traffic."""
 
@@ -100,12 +128,28 @@ class Sources:
         self.env = env
         self.mode = None
         self.rng = env.rng
+        self.saved = [lane.source for lane in env.rel]
         for lane in env.enq:
             lane.source = self.enqueue
+
+    def errors(self, on):
+        """COUNT and MALFORMED releases on both release lanes, or the testbench's own releases."""
+        for lane, saved in zip(self.env.rel, self.saved):
+            lane.source = self.release if on else saved
+
+    def release(self, lane):
+        rng = self.rng
+        length = 0 if rng.random() < 0.3 else rng.randrange(1, 64)
+        fields = (EMPTY[0], EMPTY[1], rng.randrange(self.env.ports), rng.randrange(self.env.prios), length,
+                  rng.randrange(2))
+        op = RelOp(*fields, self.env.next_tag())
+        return Ticket("rel", op, Packet(*fields, -1), False)
 
     def enqueue(self, lane):
         if self.mode == "mark":
             fields = (MARKED[0], MARKED[1], MARKED[0], MARKED[1], 1, 1)
+        elif self.mode == "errors" and self.rng.random() < 0.5:
+            fields = (OVERFLOW[0], OVERFLOW[1], DROP_QUEUE[0], DROP_QUEUE[1], 0, 0)
         else:
             fields = (OVERFLOW[0], OVERFLOW[1], DROP_QUEUE[0], DROP_QUEUE[1], self.rng.randrange(1, 64), 0)
         op = EnqOp(*fields[:5], self.env.next_tag())
@@ -155,6 +199,8 @@ async def flush_phases(env, part):
         regs.gstat(OVERFLOW[0], OVERFLOW[1], "HDRM_OVF"): ("g_hdrm_ovf", OVERFLOW),
         regs.gstat(PAUSED[0], PAUSED[1], "XOFF_CYCLES"): ("g_xoff_cycles", PAUSED),
         D["REG_HDRM_OVF_COUNT"]: ("hdrm_ovf", None),
+        D["REG_REL_ERR_COUNT"]: ("rel_err", None),
+        D["REG_MALFORMED_COUNT"]: ("malformed", None),
     }
     window = ReadWindow(env, targets)
     sources = Sources(env)
@@ -173,6 +219,42 @@ async def flush_phases(env, part):
         await env.until(lambda: env.buffer.packets == 0 and env.lanes_idle() and env.sb.pending() == 0, 2000,
                         "marked packets to drain")
         env.set_traffic(rel=0.0)
+    elif part == "errors":
+        # every error kind on all four lanes in bursts, with the interrupt enabled and cleared at random
+        sources.mode = "errors"
+        pin = IrqPin(env)
+        await env.write(D["REG_IRQ_ENABLE"], (1 << D["IRQ_W"]) - 1)
+        env.irq_check = False
+        bursts = env.rng
+        end = env.edge + 20000
+        while env.edge < end:
+            on = bursts.random() < 0.6
+            sources.errors(on)
+            env.set_traffic(enq=1.0 if on else 0.0, rel=1.0 if on else 0.0)
+            stop = env.edge + bursts.randrange(10, 300)
+            while env.edge < stop:
+                choice = bursts.random()
+                if choice < 0.4:
+                    env.submit(True, D["REG_IRQ_STATUS"], bursts.randrange(1 << D["IRQ_W"]))
+                elif choice < 0.6:
+                    env.submit(False, D["REG_IRQ_STATUS"])
+                elif choice < 0.7:
+                    env.submit(True, D["REG_IRQ_ENABLE"], bursts.randrange(1 << D["IRQ_W"]))
+                else:
+                    address = bursts.choice((D["REG_REL_ERR_COUNT"], D["REG_MALFORMED_COUNT"],
+                                             D["REG_HDRM_OVF_COUNT"]))
+                    env.submit(False, address)
+                await env.cycles(bursts.choice((1, 2, 3, 5, 8, 20)))
+        sources.errors(False)
+        env.set_traffic(enq=0.0, rel=0.0)
+        await env.drain()
+        summary = "interrupt pin: %d cycles compared, %d high, %d rises, %d falls" % (
+            pin.cycles, pin.high, pin.rises, pin.falls)
+        env.log.info(summary)
+        print(summary)
+        env.check(pin.rises > 10 and pin.falls > 10, "the interrupt pin rose %d and fell %d times only"
+                  % (pin.rises, pin.falls))
+        env.irq_check = True
     else:
         # two overflows per cycle, each counted in Q_DROPS, G_HDRM_OVF and HDRM_OVF_COUNT
         sources.mode = "overflow"
@@ -205,6 +287,11 @@ async def stat_flush_marks(dut):
     await mac.run(dut, flush_phases, part="marks")
 
 
-@pytest.mark.parametrize("part, seed", [("overflow", 1101), ("marks", 1102)])
+@cocotb.test()
+async def stat_flush_errors(dut):
+    await mac.run(dut, flush_phases, part="errors")
+
+
+@pytest.mark.parametrize("part, seed", [("overflow", 1101), ("marks", 1102), ("errors", 1103)])
 def test_stat_flush(part, seed):
     runner.run("min", "test_top_stat_flush", "stat_flush_" + part, seed)
