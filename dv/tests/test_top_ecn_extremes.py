@@ -75,14 +75,18 @@ def boundary_curve(rng, depth, word, top):
         below = sorted(extreme(rng, 0, start) for _ in range(segment))
         above = sorted(extreme(rng, depth + 1, top) for _ in range(4 - segment)) if depth < top else [top] * (4 - segment)
         knees = below + [start] + above
-    slopes = [slope(random_term(rng), random_term(rng)) for _ in range(4)]
     starts = [extreme(rng, 0, PROB_MAX) for _ in range(4)]
-    curve = dict(k=knees, p=starts, slope=slopes)
-    if knees[0] <= depth < knees[4]:
-        segment = max(i for i in range(4) if knees[i] <= depth)
+    if not knees[0] <= depth < knees[4]:
+        return dict(k=knees, p=starts, slope=[slope(random_term(rng), random_term(rng)) for _ in range(4)])
+    segment = max(i for i in range(4) if knees[i] <= depth)
+    # a few draws of the slope, for one whose rise leaves room for the start value below the word
+    for _ in range(4):
+        slopes = [slope(random_term(rng), random_term(rng)) for _ in range(4)]
         wanted = word + rng.choice((-1, 0, 1)) - rise(slopes[segment], depth - knees[segment])
         if 0 <= wanted <= PROB_MAX:
             starts[segment] = wanted
+            break
+    curve = dict(k=knees, p=starts, slope=slopes)
     return curve
 
 
@@ -188,7 +192,7 @@ async def extremes(env, releases):
 
 
 # the all-minimum build runs about three times as many cycles in the same time
-RELEASES = {"min": 3000, "default": 1000}
+RELEASES = {"min": 3000, "default": 1000, "max": 600}
 
 
 @cocotb.test()
@@ -196,6 +200,6 @@ async def ecn_extremes(dut):
     await scenarios.run(dut, extremes, releases=RELEASES[os.environ["BV_BUILD"]])
 
 
-@pytest.mark.parametrize("build, seed", [("min", 1301), ("default", 1302)])
+@pytest.mark.parametrize("build, seed", [("min", 1301), ("default", 1302), ("max", 1303)])
 def test_ecn_extremes(build, seed):
     runner.run(build, "test_top_ecn_extremes", "ecn_extremes", seed)
