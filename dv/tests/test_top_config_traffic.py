@@ -202,6 +202,9 @@ MIXES = {
     "pfc": (("pfc", 4), ("threshold", 4), ("shrink", 1), ("grow", 1)),
     # curve contents, ECN and EWMA enables and the weight, while both release lanes mark
     "curves": (("curve", 6), ("marking", 3), ("threshold", 1)),
+    # every kind, with CTRL.CG_FORCE turned on and off between the commits
+    "gates": (("shrink", 2), ("grow", 2), ("threshold", 2), ("pfc", 2), ("select", 1), ("curve", 1),
+              ("marking", 1)),
 }
 
 
@@ -263,6 +266,8 @@ async def commits_under_traffic(env, mix, cycles):
                 commits.last = env.submit(True, D["REG_COMMIT"], 1 << D["COMMIT_BIT"])
             if rng.random() < 0.3:
                 env.submit(False, statistics[rng.randrange(len(statistics))])
+            if mix == "gates" and rng.random() < 0.3:
+                env.submit(True, D["REG_CTRL"], rng.randrange(2) << D["CTRL_CG_FORCE_BIT"])
             await commits.settle()
             await env.cycles(rng.choice((1, 2, 5, 20, 60)))
         if env.edge >= next_sweep:
@@ -305,8 +310,13 @@ async def config_curves(dut):
     await mac.run(dut, commits_under_traffic, mix="curves", cycles=CYCLES[os.environ["BV_BUILD"]])
 
 
+@cocotb.test()
+async def config_gates(dut):
+    await mac.run(dut, commits_under_traffic, mix="gates", cycles=CYCLES[os.environ["BV_BUILD"]])
+
+
 @pytest.mark.parametrize("mix, build, seed", [
     ("sizes", "min", 1201), ("sizes", "default", 1202), ("pfc", "min", 1203), ("pfc", "default", 1204),
-    ("curves", "min", 1205)])
+    ("curves", "min", 1205), ("gates", "min", 1206)])
 def test_config_traffic(mix, build, seed):
     runner.run(build, "test_top_config_traffic", "config_" + mix, seed)
