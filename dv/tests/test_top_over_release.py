@@ -1,11 +1,12 @@
 import os
+from collections import deque
 
 import cocotb
 import pytest
 
 from model import EnqOp
 
-from tb import runner, scenarios
+from tb import mac, runner, scenarios
 from tb.config import random_config
 from tb.env import Ticket
 from tb.regmap import D
@@ -14,6 +15,59 @@ from tb.traffic import Packet
 LENGTH_MAX = 63
 EDGE_PROFILE = D["NUM_GPROF"] - 1
 READY_STREAK = 4
+
+
+# cycles from acceptance to the first cycle an output can be valid
+FIRST_VALID = {"vrd": 4, "rsp": 6}
+
+
+class OutputLatency:
+    """An output whose lane is empty and ready when it first can be valid must be taken at the next edge."""
+
+    def __init__(self, env):
+        self.env = env
+        self.keys = [(kind, lane) for kind in ("vrd", "rsp") for lane in (0, 1)]
+        self.waiting = {key: deque() for key in self.keys}
+        self.ready = {key: {} for key in self.keys}
+        self.last_out = {key: None for key in self.keys}
+        self.strict = 0
+        self.late = 0
+        env.sample_hooks.append(self.sample)
+        env.retire_hooks.append(self.retire)
+
+    def sample(self, edge):
+        for kind, lanes in (("vrd", self.env.vrd), ("rsp", self.env.rsp)):
+            for lane in lanes:
+                history = self.ready[(kind, lane.lane)]
+                history[edge] = lane.ready_driven
+                history.pop(edge - 200, None)
+
+    def retire(self, edge):
+        for key in self.keys:
+            kind, lane = key
+            queue = self.env.sb.expect[kind][lane]
+            fresh = []
+            for ticket in reversed(queue):
+                if ticket.accept_edge != edge:
+                    break
+                fresh.append(ticket)
+            self.waiting[key].extend(reversed(fresh))
+            waiting = self.waiting[key]
+            while waiting and waiting[0].done:
+                ticket = waiting.popleft()
+                if ticket.lost or ticket.out_edge is None:
+                    self.last_out[key] = None
+                    continue
+                first = ticket.accept_edge + FIRST_VALID[kind]
+                previous = self.last_out[key]
+                if (previous is None or previous <= first) and self.ready[key].get(first) == 1:
+                    self.strict += 1
+                    if ticket.out_edge != first + 1:
+                        self.late += 1
+                        self.env.sb.error("%s%d tag %#x accepted at edge %d taken at edge %d, with its lane empty "
+                                          "and ready in cycle %d" % (kind, lane, ticket.op.tag, ticket.accept_edge,
+                                                                     ticket.out_edge, first))
+                self.last_out[key] = ticket.out_edge
 
 
 class Edge:
@@ -223,6 +277,7 @@ async def over_release(env, cycles):
     env.count_errors = 0.1
     env.malformed_releases = 0.02
     edge = Edge(env, edge_groups, edge_queues)
+    latency = OutputLatency(env)
 
     def enqueue_source(lane):
         while True:
@@ -249,8 +304,14 @@ async def over_release(env, cycles):
     while env.edge < start + cycles:
         if env.edge >= next_phase:
             env.set_traffic(enq=rng.choice((1.0, 1.0, 0.5)), rel=rng.choice((1.0, 1.0, 0.7)))
-            env.set_ready(vrd=rng.choice((1.0, 0.9, 0.5, 0.1)), rsp=rng.choice((1.0, 0.9, 0.5, 0.1)),
-                          pfc=rng.choice((1.0, 0.5, 0.05, 0.0)))
+            env.set_ready(vrd=rng.choice((1.0, 0.9, 0.5, 0.1)), rsp=rng.choice((1.0, 0.9, 0.5, 0.1)))
+            stream = rng.randrange(3)
+            if stream == 0:
+                env.mac.open()
+            elif stream == 1:
+                env.mac.stall_at_random(rng.choice((0.05, 0.5)))
+            else:
+                env.mac.hold()
             next_phase = env.edge + rng.randrange(200, 1500)
         await rng.choice(actions)()
         if rng.random() < 0.02:
@@ -262,14 +323,17 @@ async def over_release(env, cycles):
         fifo = env.buffer.queues.get(queue)
         while fifo:
             env.buffer.take(fifo[0])
-    summary = "over-release: %s in %d cycles" % (
+    summary = "over-release: %s in %d cycles; %d outputs taken with an empty, ready lane, %d of them late" % (
         ", ".join("%s %s %d" % (label, "COUNT" if error else "NONE", count)
-                  for (label, error), count in sorted(edge.outcomes.items())), env.edge - start)
+                  for (label, error), count in sorted(edge.outcomes.items())), env.edge - start,
+        latency.strict, latency.late)
     env.log.info(summary)
     print(summary)
     for label in ("single", "pair", "beside enqueue"):
         env.check(edge.outcomes.get((label, D["RERR_COUNT"]), 0) > 0, "no %s release answered COUNT" % label)
-    env.set_ready(vrd=1.0, rsp=1.0, pfc=1.0)
+    env.check(latency.strict > 0, "no output was taken from an empty, ready lane")
+    env.set_ready(vrd=1.0, rsp=1.0)
+    env.mac.open()
     await scenarios.finish_random(env)
 
 
@@ -279,7 +343,7 @@ CYCLES = {"min": 60000, "default": 20000}
 
 @cocotb.test()
 async def over_release_traffic(dut):
-    await scenarios.run(dut, over_release, cycles=CYCLES[os.environ["BV_BUILD"]])
+    await mac.run(dut, over_release, cycles=CYCLES[os.environ["BV_BUILD"]])
 
 
 @pytest.mark.parametrize("build, seed", [("min", 1401), ("default", 1402)])
