@@ -7,6 +7,8 @@ from tb import mac, runner, scenarios
 from tb.config import random_config, slope, slope_term
 from tb.regmap import D
 
+from test_top_over_release import OutputLatency
+
 # every size in the shrink, wait, grow order of the configuration rule
 SIZES = ("shared", "hdrm", "greserve", "qreserve")
 SHIFT_MAX = 15
@@ -224,6 +226,7 @@ async def commits_under_traffic(env, mix, cycles):
     await env.apply(nominal)
     commits = Commits(env)
     watch = XoffWatch(env, commits)
+    latency = OutputLatency(env)
     env.traffic.keep_spare()
     env.traffic.ect = 0.9
     env.count_errors = 0.02
@@ -288,6 +291,7 @@ async def commits_under_traffic(env, mix, cycles):
     env.log.info(summary)
     print(summary)
     env.check(watch.met > 0, "no commit met an XOFF change at its edge or the next")
+    env.check(latency.strict > 0, "no output was taken from an empty, ready lane")
     await scenarios.finish_random(env)
 
 
