@@ -11,6 +11,8 @@ from tb.traffic import Packet
 
 # most events that reach one statistic in a cycle
 EVENT_RATE = 2
+# builds with more entries take one gap only, as every gap costs num_stat reads
+SWEEP_ALL_GAPS = 16
 
 # one group per role, every build has priorities 0 to 3 on port 0
 MARKED = (0, 0)
@@ -163,6 +165,10 @@ async def sweep_entry(env, address, rate, label):
     # an even gap moves the flush pointer by an odd number of entries from one read to the next, so the
     # reads of one gap meet every position of the pointer in num_stat reads
     gaps = [gap for gap in range(earliest, earliest + num_stat + 4) if gap % 2 == 0]
+    if num_stat > SWEEP_ALL_GAPS:
+        # one gap from the middle of the round, where a flush falls on the cycle before the read once per
+        # num_stat reads
+        gaps = [gaps[len(gaps) // 2]]
     reads = [env.submit(False, address)]
     await env.until(lambda: reads[0].done, 50, "first read of %s" % label)
     target = env.edge
@@ -260,11 +266,15 @@ async def flush_phases(env, part):
         sources.mode = "overflow"
         env.set_traffic(enq=1.0)
         await env.cycles(20)
-        for address in (regs.qstat(DROP_QUEUE[0], DROP_QUEUE[1], "DROPS"),
-                        regs.gstat(OVERFLOW[0], OVERFLOW[1], "HDRM_OVF"), D["REG_HDRM_OVF_COUNT"]):
-            await sweep_entry(env, address, EVENT_RATE, "%s%s" % targets[address])
-        # one XOFF cycle per cycle
-        await sweep_entry(env, regs.gstat(PAUSED[0], PAUSED[1], "XOFF_CYCLES"), 1, "G_XOFF_CYCLES%s" % (PAUSED,))
+        await sweep_entry(env, regs.qstat(DROP_QUEUE[0], DROP_QUEUE[1], "DROPS"), EVENT_RATE,
+                          "Q_DROPS%s" % (DROP_QUEUE,))
+        # the larger builds stop at one entry, for time
+        if regs.num_stat <= SWEEP_ALL_GAPS:
+            for address in (regs.gstat(OVERFLOW[0], OVERFLOW[1], "HDRM_OVF"), D["REG_HDRM_OVF_COUNT"]):
+                await sweep_entry(env, address, EVENT_RATE, "%s%s" % targets[address])
+            # one XOFF cycle per cycle
+            await sweep_entry(env, regs.gstat(PAUSED[0], PAUSED[1], "XOFF_CYCLES"), 1,
+                              "G_XOFF_CYCLES%s" % (PAUSED,))
         env.set_traffic(enq=0.0)
 
     await env.drain()
@@ -292,6 +302,7 @@ async def stat_flush_errors(dut):
     await mac.run(dut, flush_phases, part="errors")
 
 
-@pytest.mark.parametrize("part, seed", [("overflow", 1101), ("marks", 1102), ("errors", 1103)])
-def test_stat_flush(part, seed):
-    runner.run("min", "test_top_stat_flush", "stat_flush_" + part, seed)
+@pytest.mark.parametrize("part, build, seed", [
+    ("overflow", "min", 1101), ("marks", "min", 1102), ("errors", "min", 1103), ("overflow", "default", 1104)])
+def test_stat_flush(part, build, seed):
+    runner.run(build, "test_top_stat_flush", "stat_flush_" + part, seed)
