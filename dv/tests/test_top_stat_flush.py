@@ -21,6 +21,7 @@ PAUSED = (0, 3)
 DROP_QUEUE = (0, 1)
 # holds nothing, so every release charged to it answers COUNT
 EMPTY = (0, 1)
+DROP_RESERVE = 32
 
 
 def half_range(num_stat):
@@ -40,7 +41,8 @@ def flush_config(env):
     config.gprof[2].update(reserve=0, lossless=1, alpha=0, hdrm_limit=8)
     config.gprof[3].update(reserve=0, lossless=0)
     config.qprof[0].update(reserve=env.cells // 2, ecn=1, curve=0)
-    config.qprof[1].update(reserve=0)
+    # packets up to the reserve fail only the pool check, longer ones the queue threshold
+    config.qprof[1].update(reserve=DROP_RESERVE)
     config.curves[0] = dict(k=[0] * 5, p=[0] * 4, slope=[0] * 4)
     for port in range(env.ports):
         config.gsel[port] = [3] * env.prios
@@ -150,6 +152,9 @@ class Sources:
     def enqueue(self, lane):
         if self.mode == "mark":
             fields = (MARKED[0], MARKED[1], MARKED[0], MARKED[1], 1, 1)
+        elif self.mode == "drops" and self.rng.random() < 0.7:
+            # lossy, with no shared pool: DROP_POOL within the queue reserve, DROP_THRESH past it
+            fields = (EMPTY[0], EMPTY[1], DROP_QUEUE[0], DROP_QUEUE[1], self.rng.randrange(1, 64), 0)
         elif self.mode == "errors" and self.rng.random() < 0.5:
             fields = (OVERFLOW[0], OVERFLOW[1], DROP_QUEUE[0], DROP_QUEUE[1], 0, 0)
         else:
@@ -225,6 +230,17 @@ async def flush_phases(env, part):
         await env.until(lambda: env.buffer.packets == 0 and env.lanes_idle() and env.sb.pending() == 0, 2000,
                         "marked packets to drain")
         env.set_traffic(rel=0.0)
+    elif part == "drops":
+        # two drops per cycle on one queue, of all three reasons
+        sources.mode = "drops"
+        env.set_traffic(enq=1.0)
+        await env.cycles(20)
+        await sweep_entry(env, regs.qstat(DROP_QUEUE[0], DROP_QUEUE[1], "DROPS"), EVENT_RATE,
+                          "Q_DROPS%s" % (DROP_QUEUE,))
+        env.set_traffic(enq=0.0)
+        reasons = {key[1] for key in env.sb.outcomes if key[0] == "vrd"}
+        for name in ("RSN_DROP_THRESH", "RSN_DROP_POOL", "RSN_DROP_HDRM"):
+            env.check(D[name] in reasons, "no verdict %s in the drop sweep" % name)
     elif part == "errors":
         # every error kind on all four lanes in bursts, with the interrupt enabled and cleared at random
         sources.mode = "errors"
@@ -298,11 +314,17 @@ async def stat_flush_marks(dut):
 
 
 @cocotb.test()
+async def stat_flush_drops(dut):
+    await mac.run(dut, flush_phases, part="drops")
+
+
+@cocotb.test()
 async def stat_flush_errors(dut):
     await mac.run(dut, flush_phases, part="errors")
 
 
 @pytest.mark.parametrize("part, build, seed", [
-    ("overflow", "min", 1101), ("marks", "min", 1102), ("errors", "min", 1103), ("overflow", "default", 1104)])
+    ("overflow", "min", 1101), ("marks", "min", 1102), ("errors", "min", 1103), ("overflow", "default", 1104),
+    ("drops", "min", 1105)])
 def test_stat_flush(part, build, seed):
     runner.run(build, "test_top_stat_flush", "stat_flush_" + part, seed)
