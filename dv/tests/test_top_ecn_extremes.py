@@ -58,7 +58,7 @@ def extreme(rng, low, high):
                        rng.randrange(low, high + 1)))
 
 
-def boundary_curve(rng, depth, word, top):
+def boundary_curve(rng, depth, word, top, unsorted=False):
     """Knees around the depth at their extremes, and a start value that puts p at the lane's word, one below or
     one above, where the slope allows it."""
     form = rng.choice(("inside", "inside", "inside", "below", "above"))
@@ -75,6 +75,17 @@ def boundary_curve(rng, depth, word, top):
         below = sorted(extreme(rng, 0, start) for _ in range(segment))
         above = sorted(extreme(rng, depth + 1, top) for _ in range(4 - segment)) if depth < top else [top] * (4 - segment)
         knees = below + [start] + above
+    if unsorted:
+        # the specification defines the segment for any order of the knees: the largest i with K_i <= D.
+        # Mostly K0 stays at or below the depth and K4 above it, so that a segment is selected.
+        rng.shuffle(knees)
+        low = [index for index, knee in enumerate(knees) if knee <= depth]
+        high = [index for index, knee in enumerate(knees) if knee > depth]
+        if low and high and rng.random() < 0.8:
+            first = knees.pop(rng.choice(low))
+            high = [index for index, knee in enumerate(knees) if knee > depth]
+            last = knees.pop(rng.choice(high))
+            knees = [first] + knees + [last]
     starts = [extreme(rng, 0, PROB_MAX) for _ in range(4)]
     if not knees[0] <= depth < knees[4]:
         return dict(k=knees, p=starts, slope=[slope(random_term(rng), random_term(rng)) for _ in range(4)])
@@ -90,7 +101,7 @@ def boundary_curve(rng, depth, word, top):
     return curve
 
 
-async def extremes(env, releases):
+async def extremes(env, releases, unsorted=False):
     rng = env.rng
     regs = env.regs
     top = regs.cnt_mask
@@ -138,7 +149,7 @@ async def extremes(env, releases):
                 depth = model.exact("q_res", QUEUE) + model.exact("q_sh", QUEUE)
             word = model.lfsr[lane]
             curve_index = rng.randrange(D["NUM_CURVES"])
-            curve = boundary_curve(rng, depth, word, top)
+            curve = boundary_curve(rng, depth, word, top, unsorted)
             config.curves[curve_index] = curve
             config.qprof[QUEUE_PROFILE].update(curve=curve_index, ewma=int(mode == "ewma"),
                                                ecn=int(rng.random() < 0.95))
@@ -200,6 +211,15 @@ async def ecn_extremes(dut):
     await scenarios.run(dut, extremes, releases=RELEASES[os.environ["BV_BUILD"]])
 
 
+@cocotb.test()
+async def ecn_unsorted(dut):
+    await scenarios.run(dut, extremes, releases=RELEASES[os.environ["BV_BUILD"]], unsorted=True)
+
+
 @pytest.mark.parametrize("build, seed", [("min", 1301), ("default", 1302), ("max", 1303)])
 def test_ecn_extremes(build, seed):
     runner.run(build, "test_top_ecn_extremes", "ecn_extremes", seed)
+
+
+def test_ecn_unsorted():
+    runner.run("min", "test_top_ecn_extremes", "ecn_unsorted", 1304)
