@@ -296,7 +296,7 @@ async def commits_under_traffic(env, mix, cycles):
 
 
 # the all-minimum build runs about three times as many cycles in the same time
-CYCLES = {"min": 60000, "default": 20000}
+CYCLES = {"min": 60000, "default": 20000, "max": 16000}
 
 
 @cocotb.test()
@@ -321,6 +321,7 @@ async def config_gates(dut):
 
 @pytest.mark.parametrize("mix, build, seed", [
     ("sizes", "min", 1201), ("sizes", "default", 1202), ("pfc", "min", 1203), ("pfc", "default", 1204),
-    ("curves", "min", 1205), ("gates", "min", 1206)])
+    ("curves", "min", 1205), ("gates", "min", 1206),
+    ("sizes", "max", 1207)])
 def test_config_traffic(mix, build, seed):
     runner.run(build, "test_top_config_traffic", "config_" + mix, seed)
