@@ -8,6 +8,7 @@ from tb.config import random_config, slope, slope_term
 from tb.regmap import D
 
 from test_top_over_release import OutputLatency
+from test_top_stat_flush import ReadWindow
 
 # every size in the shrink, wait, grow order of the configuration rule
 SIZES = ("shared", "hdrm", "greserve", "qreserve")
@@ -227,6 +228,10 @@ async def commits_under_traffic(env, mix, cycles):
     commits = Commits(env)
     watch = XoffWatch(env, commits)
     latency = OutputLatency(env)
+    # Q_MARKS is left to the bounds the testbench always applies, because its count lags the specified cycle
+    # (a known issue of the statistics flush test)
+    window = ReadWindow(env, {address: (name, index) for address, name, index in env.regs.statistics()
+                              if name != "q_marks"})
     env.traffic.keep_spare()
     env.traffic.ect = 0.9
     env.count_errors = 0.02
@@ -284,14 +289,16 @@ async def commits_under_traffic(env, mix, cycles):
     commits.queue(nominal)
     await commits.settle()
     summary = ("%s: %d commits queued (%s), %d refused by the rule, %d landed in %d cycles; %d XOFF changes, "
-               "%d commits met one at their edge or the next"
+               "%d commits met one at their edge or the next; %d statistic reads checked against their access, "
+               "%d nonzero"
                % (mix, commits.queued, ", ".join("%s %d" % item for item in sorted(kinds.items())),
                   commits.refused, commits.landed, env.edge - start,
-                  watch.changes_total, watch.met))
+                  watch.changes_total, watch.met, window.reads, window.nonzero))
     env.log.info(summary)
     print(summary)
     env.check(watch.met > 0, "no commit met an XOFF change at its edge or the next")
     env.check(latency.strict > 0, "no output was taken from an empty, ready lane")
+    env.check(window.nonzero > 0, "no statistic read under traffic returned an event")
     await scenarios.finish_random(env)
 
 
