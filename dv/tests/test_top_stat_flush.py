@@ -13,6 +13,8 @@ from tb.traffic import Packet
 EVENT_RATE = 2
 # builds with more entries take one gap only, as every gap costs num_stat reads
 SWEEP_ALL_GAPS = 16
+BURST_CYCLES = 20000
+BURST_HOT = 0.15
 
 # one group per role, every build has priorities 0 to 3 on port 0
 MARKED = (0, 0)
@@ -213,6 +215,8 @@ async def flush_phases(env, part):
         D["REG_REL_ERR_COUNT"]: ("rel_err", None),
         D["REG_MALFORMED_COUNT"]: ("malformed", None),
     }
+    if part == "burst":
+        targets = {address: (name, index) for address, name, index in regs.statistics()}
     window = ReadWindow(env, targets)
     sources = Sources(env)
 
@@ -230,6 +234,21 @@ async def flush_phases(env, part):
         await env.until(lambda: env.buffer.packets == 0 and env.lanes_idle() and env.sb.pending() == 0, 2000,
                         "marked packets to drain")
         env.set_traffic(rel=0.0)
+    elif part == "burst":
+        # statistics reads back to back, each issued as soon as the last one completes, so the flush pointer
+        # waits behind an APB read in every fourth cycle while three entries fill at full rate. The hot entries
+        # are read seldom enough to reach their flush level between reads.
+        sources.mode = "overflow"
+        env.set_traffic(enq=1.0)
+        hot = [regs.qstat(DROP_QUEUE[0], DROP_QUEUE[1], "DROPS"), regs.gstat(OVERFLOW[0], OVERFLOW[1], "HDRM_OVF"),
+               regs.gstat(PAUSED[0], PAUSED[1], "XOFF_CYCLES"), D["REG_HDRM_OVF_COUNT"]]
+        cold = [address for address in targets if address not in hot]
+        end = env.edge + BURST_CYCLES
+        while env.edge < end:
+            while len(env.apb.queue) < 2:
+                env.submit(False, env.rng.choice(hot) if env.rng.random() < BURST_HOT else env.rng.choice(cold))
+            await env.cycles(2)
+        env.set_traffic(enq=0.0)
     elif part == "drops":
         # two drops per cycle on one queue, of all three reasons
         sources.mode = "drops"
@@ -314,6 +333,11 @@ async def stat_flush_marks(dut):
 
 
 @cocotb.test()
+async def stat_flush_burst(dut):
+    await mac.run(dut, flush_phases, part="burst")
+
+
+@cocotb.test()
 async def stat_flush_drops(dut):
     await mac.run(dut, flush_phases, part="drops")
 
@@ -325,6 +349,6 @@ async def stat_flush_errors(dut):
 
 @pytest.mark.parametrize("part, build, seed", [
     ("overflow", "min", 1101), ("marks", "min", 1102), ("errors", "min", 1103), ("overflow", "default", 1104),
-    ("drops", "min", 1105)])
+    ("drops", "min", 1105), ("burst", "min", 1106)])
 def test_stat_flush(part, build, seed):
     runner.run(build, "test_top_stat_flush", "stat_flush_" + part, seed)
