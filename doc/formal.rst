@@ -2,7 +2,8 @@ Belvedere-TM formal verification
 ================================
 
 The proofs run SymbiYosys on bv_pfc, on the commit path (bv_commit, which holds
-bv_adm and bv_acct) and on the request lanes of bv_top. Every harness
+bv_adm and bv_acct), on the request lanes of bv_top and on the clock gates of
+the whole of bv_top. Every harness
 elaborates the design at 2 ports, 2 priorities and ``NUM_CELLS`` = 32, so every
 count is 6 bits wide. Each proof is a ``.sby`` file in ``formal/``, or one task
 of it, and its harness is a module ``formal/bv_*_formal.sv`` written with
@@ -19,8 +20,8 @@ Harnesses
 ---------
 
 Every harness drives all inputs of its unit freely in every cycle. Reset is
-asserted in the first cycle only, and registers without reset start from any
-value. Configuration inputs may change in any cycle, so every shrink of a pool,
+asserted in the first cycle only (in ``bv_gate_formal`` it is also free after
+that), and registers without reset start from any value. Configuration inputs may change in any cycle, so every shrink of a pool,
 a reserve or a limit below its use is covered.
 
 .. list-table::

@@ -642,8 +642,9 @@ Statistics and the three global error counters are 32 bits, saturate at
 some cycle during the access and clears exactly those, so the sum of all reads
 of one statistic equals the number of its events, with none lost or counted
 twice. Events that meet a read are counted in the next read. The events of
-batch ``n`` are counted from cycle ``n + 4`` on, with the live counters, so a
-read after 8 idle cycles returns every event so far.
+batch ``n`` are counted from cycle ``n + 4`` on, with the live counters, except
+its marks, which are decided with the responses and counted from cycle
+``n + 6`` on. A read after 8 idle cycles therefore returns every event so far.
 
 Configuration and commit
 ------------------------

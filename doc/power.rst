@@ -786,7 +786,14 @@ The enable of a word gate and of the read gate is the write or read decode
 itself, so for these the change check carries the weight. ``dv/power/run.py
 --compare-force`` runs the same seed with ``CG_FORCE`` clear and set and
 requires the same value on every output of bv_top in every cycle. Both runs are
-also checked against the model.
+also checked against the model. ``test_cg_toggle`` sets and clears
+``CG_FORCE`` at random during traffic, commits and PFC changes and checks every
+output against the model.
+
+The checkers above cover the cycles that the tests reach. ``make formal``
+(``bv_gate_hold``, described in Belvedere-TM formal verification, Clock gates)
+proves at the formal size that in every reachable cycle each flop behind a
+closed gate would keep its value if it were clocked.
 
 The commit-path testbench (``dv/unit/commit``) compiles the same checker file
 with bv_commit alone. There the testbench drives the enables, formed from its
