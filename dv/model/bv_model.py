@@ -8,6 +8,8 @@ except ImportError:
 
 # counts visible in cycle t include batches up to t - COUNTER_LAG
 COUNTER_LAG = 4
+# a mark is decided at S5 with its response, so it is counted two cycles later
+MARK_LAG = 6
 
 # BUILD.NUM_CELLS is given in units of 256 cells
 BUILD_CELLS_UNIT = 256
@@ -362,6 +364,7 @@ class BvModel:
             [0] * ports, [0] * ports, [0, 0, 0], [0] * groups,
         ]
         self._pipeline = deque()
+        self._mark_pipeline = deque()
 
         self.lfsr = [regs.LFSR_SEED_0, regs.LFSR_SEED_1]
 
@@ -531,6 +534,7 @@ class BvModel:
         pool = self.pool
         delta = []
         events = []
+        marks = []
         irq = 0
         verdicts = [None, None]
         responses = [None, None]
@@ -598,7 +602,7 @@ class BvModel:
                 self.lfsr[lane] = self._leap[word]
                 if mark:
                     self._stats["q_marks"].total[qindex] += 1
-                    events.append(("q_marks", qindex))
+                    marks.append(qindex)
             if cfg.q_ewma[qindex]:
                 if ewma_queues is None:
                     ewma_queues = []
@@ -742,6 +746,8 @@ class BvModel:
 
         if delta or events or irq:
             self._pipeline.append((edge, delta, events, irq))
+        if marks:
+            self._mark_pipeline.append((edge, marks))
 
         flipped = self._pfc_edge(edge, pfc_ready)
         self._advance_visible(edge, flipped)
@@ -772,6 +778,10 @@ class BvModel:
                 else:
                     self._stats[name].counted[index] += 1
             self._irq_status |= irq
+        marks = self._stats["q_marks"].counted
+        while self._mark_pipeline and self._mark_pipeline[0][0] <= edge - MARK_LAG:
+            for qindex in self._mark_pipeline.popleft()[1]:
+                marks[qindex] += 1
 
         # xoff of cycle t, seen as X from edge t + 1
         xoff_state = self._xoff_state
