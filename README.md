@@ -149,10 +149,8 @@ its reason.
 - Saturation of the 32-bit statistics and error counters needs about 2^32
   events and is not reached in simulation. Those branch arms are excluded from
   coverage with that reason and were checked by reading the RTL only.
-- The forward of a written bank word in bv_stat (`fwd_next`) is not exercised
-  by any test, and the `wb_base` select that uses it counts as hit only from
-  the register contents before the first reset, because coverage counts from
-  time zero.
+- Coverage counts from time zero, so a line or branch can count as hit from
+  the register contents before the first reset.
 - CI is slower than the half hour aimed at on eight cores, mostly because of
   the two 100,000-release marking sweeps and the three power runs. `.ci/run`
   was run once, on eight cores shared with a layout. The two-core figure is
