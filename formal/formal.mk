@@ -1,6 +1,8 @@
 # SymbiYosys proofs, each a .sby file of this folder or one task of it (file.task)
 GRP_TASKS := term0 term1 term3 term4 term5 term6 hdrm0 hdrm1 hdrm2 hdrm3 hdrm4 hdrm5 \
 	hdrm6_0 hdrm6_1 hdrm6_2 hdrm6_3 hdrm7
+ACCT_TASKS := match_qs match_gs match_qr match_gr match_gh match_ports next match_pools \
+	views route limited rule bounded total ports in_totals out_totals pools regs init
 
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
@@ -13,7 +15,8 @@ FORMAL_PROOFS := \
 	bv_adm_fwd \
 	bv_adm_que \
 	bv_adm_ret \
-	bv_acct_slots
+	bv_acct_slots \
+	$(addprefix bv_acct_update.,$(ACCT_TASKS))
 
 # proofs that do not finish yet, each listed with its reason in the README's
 # known issues; they run and report, and their result does not fail the target
