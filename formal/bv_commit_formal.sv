@@ -268,47 +268,6 @@ module bv_commit_formal (
     end
   endfunction
 
-  function automatic [SUM_W-1:0] larger;
-    input [SUM_W-1:0] first;
-    input [SUM_W-1:0] second;
-    begin
-      larger = (first > second) ? first : second;
-    end
-  endfunction
-
-  // the S1 saturation of a difference to the 13-bit window
-  function automatic [ROOM_W-1:0] saturate;
-    input [CNT_W-1:0] limit;
-    input [CNT_W-1:0] count;
-    reg signed [SUM_W:0] value;
-    begin
-      value = $signed({1'b0, wide(limit)}) - $signed({1'b0, wide(count)});
-      if (value < -128) begin
-        saturate = -13'sd128;
-      end else if (value > 256) begin
-        saturate = 13'sd256;
-      end else begin
-        saturate = value[ROOM_W-1:0];
-      end
-    end
-  endfunction
-
-  // the same difference before saturation, modulo 2^13
-  function automatic [ROOM_W-1:0] difference;
-    input [CNT_W-1:0] limit;
-    input [CNT_W-1:0] count;
-    begin
-      difference = {{(ROOM_W - CNT_W) {1'b0}}, limit} - {{(ROOM_W - CNT_W) {1'b0}}, count};
-    end
-  endfunction
-
-  function automatic in_window;
-    input [ROOM_W-1:0] room;
-    begin
-      in_window = $signed(room) >= -128 && $signed(room) <= 256;
-    end
-  endfunction
-
   // reset in the first cycle only
   reg started = 1'b0;
 
@@ -324,127 +283,6 @@ module bv_commit_formal (
     end
   end
 
-  // limits of the active set, per group and queue
-  wire [CNT_W-1:0] gprof_reserve[0:NUM_GPROF-1];
-  wire [CNT_W-1:0] gprof_hdrm_limit[0:NUM_GPROF-1];
-  wire [CNT_W-1:0] qprof_reserve[0:NUM_QPROF-1];
-  wire [NUM_GROUPS*CNT_W-1:0] grp_reserve;
-  wire [NUM_GROUPS*CNT_W-1:0] grp_hdrm_limit;
-  wire [NUM_GROUPS-1:0] grp_lossless;
-  wire [NUM_QUEUES*CNT_W-1:0] que_reserve;
-
-  genvar index;
-
-  generate
-    for (index = 0; index < NUM_GPROF; index = index + 1) begin : g_gprof
-      assign gprof_reserve[index] = cfg_gprof_reserve[CNT_W*index+:CNT_W];
-      assign gprof_hdrm_limit[index] = cfg_gprof_hdrm_limit[CNT_W*index+:CNT_W];
-    end
-
-    for (index = 0; index < NUM_QPROF; index = index + 1) begin : g_qprof
-      assign qprof_reserve[index] = cfg_qprof_reserve[CNT_W*index+:CNT_W];
-    end
-
-    for (index = 0; index < NUM_GROUPS; index = index + 1) begin : g_grp_limit
-      wire [PROF_SEL_W-1:0] profile = cfg_gsel[PROF_SEL_W*index+:PROF_SEL_W];
-      assign grp_reserve[CNT_W*index+:CNT_W] = gprof_reserve[profile];
-      assign grp_hdrm_limit[CNT_W*index+:CNT_W] = gprof_hdrm_limit[profile];
-      assign grp_lossless[index] = cfg_gprof_lossless[profile];
-    end
-
-    for (index = 0; index < NUM_QUEUES; index = index + 1) begin : g_que_limit
-      wire [PROF_SEL_W-1:0] profile = cfg_qsel[PROF_SEL_W*index+:PROF_SEL_W];
-      assign que_reserve[CNT_W*index+:CNT_W] = qprof_reserve[profile];
-    end
-  endgenerate
-
-  // the same limits for the batches in S1, S2 and S3, read 1, 2 and 3 cycles ago
-  reg [CFG_LAG*CNT_W-1:0] past_shared_size;
-  reg [CFG_LAG*CNT_W-1:0] past_hdrm_size;
-  reg [CFG_LAG*NUM_GROUPS*CNT_W-1:0] past_grp_reserve;
-  reg [CFG_LAG*NUM_GROUPS*CNT_W-1:0] past_grp_hdrm_limit;
-  reg [CFG_LAG*NUM_GROUPS-1:0] past_grp_lossless;
-  reg [CFG_LAG*NUM_QUEUES*CNT_W-1:0] past_que_reserve;
-
-  always @(posedge clk) begin
-    past_shared_size <= {past_shared_size[0+:(CFG_LAG-1)*CNT_W], cfg_shared_size};
-    past_hdrm_size <= {past_hdrm_size[0+:(CFG_LAG-1)*CNT_W], cfg_hdrm_size};
-    past_grp_reserve <= {past_grp_reserve[0+:(CFG_LAG-1)*NUM_GROUPS*CNT_W], grp_reserve};
-    past_grp_hdrm_limit <= {past_grp_hdrm_limit[0+:(CFG_LAG-1)*NUM_GROUPS*CNT_W], grp_hdrm_limit};
-    past_grp_lossless <= {past_grp_lossless[0+:(CFG_LAG-1)*NUM_GROUPS], grp_lossless};
-    past_que_reserve <= {past_que_reserve[0+:(CFG_LAG-1)*NUM_QUEUES*CNT_W], que_reserve};
-  end
-
-  function automatic [CNT_W-1:0] shared_size_at;
-    input integer age;
-    begin
-      shared_size_at = past_shared_size[CNT_W*(age-1)+:CNT_W];
-    end
-  endfunction
-
-  function automatic [CNT_W-1:0] hdrm_size_at;
-    input integer age;
-    begin
-      hdrm_size_at = past_hdrm_size[CNT_W*(age-1)+:CNT_W];
-    end
-  endfunction
-
-  function automatic [CNT_W-1:0] grp_reserve_at;
-    input integer age;
-    input [GIDX_W-1:0] grp;
-    begin
-      grp_reserve_at = past_grp_reserve[NUM_GROUPS*CNT_W*(age-1)+CNT_W*grp+:CNT_W];
-    end
-  endfunction
-
-  function automatic [CNT_W-1:0] grp_hdrm_limit_at;
-    input integer age;
-    input [GIDX_W-1:0] grp;
-    begin
-      grp_hdrm_limit_at = past_grp_hdrm_limit[NUM_GROUPS*CNT_W*(age-1)+CNT_W*grp+:CNT_W];
-    end
-  endfunction
-
-  function automatic grp_lossless_at;
-    input integer age;
-    input [GIDX_W-1:0] grp;
-    begin
-      grp_lossless_at = past_grp_lossless[NUM_GROUPS*(age-1)+grp];
-    end
-  endfunction
-
-  function automatic [CNT_W-1:0] que_reserve_at;
-    input integer age;
-    input [QIDX_W-1:0] que;
-    begin
-      que_reserve_at = past_que_reserve[NUM_QUEUES*CNT_W*(age-1)+CNT_W*que+:CNT_W];
-    end
-  endfunction
-
-  // largest ingress limits a batch in flight may still use
-  reg [CNT_W-1:0] held_shared_size;
-  reg [CNT_W-1:0] held_hdrm_size;
-  reg [NUM_GROUPS*CNT_W-1:0] held_grp_reserve;
-
-  always @(*) begin
-    held_shared_size = cfg_shared_size;
-    held_hdrm_size   = cfg_hdrm_size;
-    held_grp_reserve = grp_reserve;
-    for (int age = 1; age <= CFG_LAG; age++) begin
-      if (shared_size_at(age) > held_shared_size) begin
-        held_shared_size = shared_size_at(age);
-      end
-      if (hdrm_size_at(age) > held_hdrm_size) begin
-        held_hdrm_size = hdrm_size_at(age);
-      end
-      for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-        if (grp_reserve_at(age, grp) > held_grp_reserve[CNT_W*grp+:CNT_W]) begin
-          held_grp_reserve[CNT_W*grp+:CNT_W] = grp_reserve_at(age, grp);
-        end
-      end
-    end
-  end
-
   // counters by index
   function automatic [CNT_W-1:0] count_at;
     input [NUM_GROUPS*CNT_W-1:0] bus;
@@ -454,361 +292,67 @@ module bv_commit_formal (
     end
   endfunction
 
-  // shadow counters at the width of the sums, each moved by the slots that hit it. The sums
-  // below are taken over them because the solver can reorder their additions.
-  localparam NUM_SLOTS = 4;
+  // contract of the batch in S3 that the proof of the counter bank assumes, checked here
+  wire batch_split;
+  wire returns_covered;
+  wire next_within;
 
-  wire [NUM_SLOTS-1:0] slot_eff = {rel_eff, enq_eff};
-  wire [NUM_SLOTS*GIDX_W-1:0] slot_grp = {rel_grp, enq_grp};
-  wire [NUM_SLOTS*QIDX_W-1:0] slot_que = {rel_que, enq_que};
-  wire [NUM_SLOTS*PIDX_W-1:0] slot_in = {rel_in_port, enq_in_port};
-  wire [NUM_SLOTS*PIDX_W-1:0] slot_out = {rel_out_port, enq_out_port};
-  wire [NUM_SLOTS*LEN_W-1:0] slot_len = {rel_len, enq_len};
-  wire [NUM_SLOTS*LEN_W-1:0] slot_gr = {rel_gr, enq_gr};
-  wire [NUM_SLOTS*LEN_W-1:0] slot_gs = {rel_gs, enq_gs};
-  wire [NUM_SLOTS*LEN_W-1:0] slot_gh = {rel_gh, enq_gh};
-  wire [NUM_SLOTS*LEN_W-1:0] slot_qr = {rel_qr, enq_qr};
-  wire [NUM_SLOTS*LEN_W-1:0] slot_qs = {rel_qs, enq_qs};
+  bv_acct_update_contract #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_PRIOS(NUM_PRIOS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_update_contract (
+      .adm_enq_eff_s3     (enq_eff),
+      .adm_enq_grp_s3     (enq_grp),
+      .adm_enq_que_s3     (enq_que),
+      .adm_enq_in_port_s3 (enq_in_port),
+      .adm_enq_out_port_s3(enq_out_port),
+      .adm_enq_len_s3     (enq_len),
+      .adm_enq_gr_s3      (enq_gr),
+      .adm_enq_gs_s3      (enq_gs),
+      .adm_enq_gh_s3      (enq_gh),
+      .adm_enq_qr_s3      (enq_qr),
+      .adm_enq_qs_s3      (enq_qs),
+      .adm_rel_eff_s3     (rel_eff),
+      .adm_rel_grp_s3     (rel_grp),
+      .adm_rel_que_s3     (rel_que),
+      .adm_rel_in_port_s3 (rel_in_port),
+      .adm_rel_out_port_s3(rel_out_port),
+      .adm_rel_len_s3     (rel_len),
+      .adm_rel_gr_s3      (rel_gr),
+      .adm_rel_gs_s3      (rel_gs),
+      .adm_rel_gh_s3      (rel_gh),
+      .adm_rel_qr_s3      (rel_qr),
+      .adm_rel_qs_s3      (rel_qs),
+      .acct_g_res_use     (acct_g_res_use),
+      .acct_g_sh_use      (acct_g_sh_use),
+      .acct_g_hr_use      (acct_g_hr_use),
+      .acct_q_res_use     (acct_q_res_use),
+      .acct_q_sh_use      (acct_q_sh_use),
+      .acct_in_total      (acct_in_total),
+      .acct_out_total     (acct_out_total),
+      .acct_in_sh_use     (acct_in_sh_use),
+      .acct_out_sh_use    (acct_out_sh_use),
+      .acct_hr_use        (acct_hr_use),
+      .batch_split        (batch_split),
+      .returns_covered    (returns_covered),
+      .next_within        (next_within)
+  );
 
-  // one slot's signed contribution when it hits, charges first
-  function automatic [SUM_W-1:0] take;
-    input integer slot;
-    input hit;
-    input [NUM_SLOTS*LEN_W-1:0] field;
-    reg [SUM_W-1:0] cells;
-    begin
-      cells = hit ? {{(SUM_W - LEN_W) {1'b0}}, field[LEN_W*slot+:LEN_W]} : {SUM_W{1'b0}};
-      take  = (slot < 2) ? cells : -cells;
-    end
-  endfunction
-
-  function automatic grp_hit;
-    input integer slot;
-    input integer grp;
-    begin
-      grp_hit = slot_eff[slot] && slot_grp[GIDX_W*slot+:GIDX_W] == grp;
-    end
-  endfunction
-
-  function automatic que_hit;
-    input integer slot;
-    input integer que;
-    begin
-      que_hit = slot_eff[slot] && slot_que[QIDX_W*slot+:QIDX_W] == que;
-    end
-  endfunction
-
-  function automatic in_hit;
-    input integer slot;
-    input integer port;
-    begin
-      in_hit = slot_eff[slot] && slot_in[PIDX_W*slot+:PIDX_W] == port;
-    end
-  endfunction
-
-  function automatic out_hit;
-    input integer slot;
-    input integer port;
-    begin
-      out_hit = slot_eff[slot] && slot_out[PIDX_W*slot+:PIDX_W] == port;
-    end
-  endfunction
-
-  reg [SUM_W-1:0] shadow_gr[0:NUM_GROUPS-1];
-  reg [SUM_W-1:0] shadow_gs[0:NUM_GROUPS-1];
-  reg [SUM_W-1:0] shadow_gh[0:NUM_GROUPS-1];
-  reg [SUM_W-1:0] shadow_qr[0:NUM_QUEUES-1];
-  reg [SUM_W-1:0] shadow_qs[0:NUM_QUEUES-1];
-  reg [SUM_W-1:0] shadow_in[0:NUM_PORTS-1];
-  reg [SUM_W-1:0] shadow_out[0:NUM_PORTS-1];
-  reg [SUM_W-1:0] shadow_us;
-  reg [SUM_W-1:0] shadow_uh;
-  reg [SUM_W-1:0] shadow_osh;
-
-  reg [SUM_W-1:0] next_gr[0:NUM_GROUPS-1];
-  reg [SUM_W-1:0] next_gs[0:NUM_GROUPS-1];
-  reg [SUM_W-1:0] next_gh[0:NUM_GROUPS-1];
-  reg [SUM_W-1:0] next_qr[0:NUM_QUEUES-1];
-  reg [SUM_W-1:0] next_qs[0:NUM_QUEUES-1];
-  reg [SUM_W-1:0] next_in[0:NUM_PORTS-1];
-  reg [SUM_W-1:0] next_out[0:NUM_PORTS-1];
-  reg [SUM_W-1:0] next_us;
-  reg [SUM_W-1:0] next_uh;
-  reg [SUM_W-1:0] next_osh;
-
-  always @(*) begin
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      next_gr[grp] = shadow_gr[grp];
-      next_gs[grp] = shadow_gs[grp];
-      next_gh[grp] = shadow_gh[grp];
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        next_gr[grp] = next_gr[grp] + take(slot, grp_hit(slot, grp), slot_gr);
-        next_gs[grp] = next_gs[grp] + take(slot, grp_hit(slot, grp), slot_gs);
-        next_gh[grp] = next_gh[grp] + take(slot, grp_hit(slot, grp), slot_gh);
-      end
-    end
-    for (int que = 0; que < NUM_QUEUES; que++) begin
-      next_qr[que] = shadow_qr[que];
-      next_qs[que] = shadow_qs[que];
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        next_qr[que] = next_qr[que] + take(slot, que_hit(slot, que), slot_qr);
-        next_qs[que] = next_qs[que] + take(slot, que_hit(slot, que), slot_qs);
-      end
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      next_in[port]  = shadow_in[port];
-      next_out[port] = shadow_out[port];
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        next_in[port]  = next_in[port] + take(slot, in_hit(slot, port), slot_len);
-        next_out[port] = next_out[port] + take(slot, out_hit(slot, port), slot_len);
-      end
-    end
-    next_us  = shadow_us;
-    next_uh  = shadow_uh;
-    next_osh = shadow_osh;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      next_us  = next_us + take(slot, slot_eff[slot], slot_gs);
-      next_uh  = next_uh + take(slot, slot_eff[slot], slot_gh);
-      next_osh = next_osh + take(slot, slot_eff[slot], slot_qs);
-    end
-  end
+  // Proven of the counter bank from the contract of the cycles before, so it is assumed here
+  // one cycle late. No counter wraps, and a count forwarded to S2 is the count it becomes.
+  reg within_held = 1'b1;
 
   always @(posedge clk) begin
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      shadow_gr[grp] <= rst_n ? next_gr[grp] : {SUM_W{1'b0}};
-      shadow_gs[grp] <= rst_n ? next_gs[grp] : {SUM_W{1'b0}};
-      shadow_gh[grp] <= rst_n ? next_gh[grp] : {SUM_W{1'b0}};
-    end
-    for (int que = 0; que < NUM_QUEUES; que++) begin
-      shadow_qr[que] <= rst_n ? next_qr[que] : {SUM_W{1'b0}};
-      shadow_qs[que] <= rst_n ? next_qs[que] : {SUM_W{1'b0}};
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      shadow_in[port]  <= rst_n ? next_in[port] : {SUM_W{1'b0}};
-      shadow_out[port] <= rst_n ? next_out[port] : {SUM_W{1'b0}};
-    end
-    shadow_us  <= rst_n ? next_us : {SUM_W{1'b0}};
-    shadow_uh  <= rst_n ? next_uh : {SUM_W{1'b0}};
-    shadow_osh <= rst_n ? next_osh : {SUM_W{1'b0}};
+    within_held <= next_within;
   end
-
-  // every counter equals its shadow
-  reg shadows_match;
 
   always @(*) begin
-    shadows_match = wide(acct_in_sh_use) == shadow_us && wide(acct_hr_use) == shadow_uh &&
-        wide(acct_out_sh_use) == shadow_osh;
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      shadows_match = shadows_match && wide(count_at(acct_g_res_use, grp)) == shadow_gr[grp] &&
-          wide(count_at(acct_g_sh_use, grp)) == shadow_gs[grp] &&
-          wide(count_at(acct_g_hr_use, grp)) == shadow_gh[grp];
-    end
-    for (int que = 0; que < NUM_QUEUES; que++) begin
-      shadows_match = shadows_match && wide(count_at(acct_q_res_use, que)) == shadow_qr[que] &&
-          wide(count_at(acct_q_sh_use, que)) == shadow_qs[que];
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      shadows_match = shadows_match && wide(acct_in_total[CNT_W*port+:CNT_W]) == shadow_in[port] &&
-          wide(acct_out_total[CNT_W*port+:CNT_W]) == shadow_out[port];
-    end
+    assume (within_held);
   end
 
-  // sums of the two views, their port totals and the pools
-  reg [SUM_W-1:0] group_cells;
-  reg [SUM_W-1:0] queue_cells;
-  reg [SUM_W-1:0] in_cells;
-  reg [SUM_W-1:0] out_cells;
-  reg [SUM_W-1:0] gs_cells;
-  reg [SUM_W-1:0] gh_cells;
-  reg [SUM_W-1:0] qs_cells;
-  reg [SUM_W-1:0] in_port_cells [0:NUM_PORTS-1];
-  reg [SUM_W-1:0] out_port_cells[0:NUM_PORTS-1];
-
-  always @(*) begin
-    group_cells = {SUM_W{1'b0}};
-    queue_cells = {SUM_W{1'b0}};
-    in_cells = {SUM_W{1'b0}};
-    out_cells = {SUM_W{1'b0}};
-    gs_cells = {SUM_W{1'b0}};
-    gh_cells = {SUM_W{1'b0}};
-    qs_cells = {SUM_W{1'b0}};
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      in_port_cells[port]  = {SUM_W{1'b0}};
-      out_port_cells[port] = {SUM_W{1'b0}};
-    end
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      group_cells = group_cells + shadow_gr[grp] + shadow_gs[grp] + shadow_gh[grp];
-      gs_cells = gs_cells + shadow_gs[grp];
-      gh_cells = gh_cells + shadow_gh[grp];
-      in_port_cells[grp/NUM_PRIOS] = in_port_cells[grp/NUM_PRIOS] + shadow_gr[grp] +
-          shadow_gs[grp] + shadow_gh[grp];
-    end
-    for (int que = 0; que < NUM_QUEUES; que++) begin
-      queue_cells = queue_cells + shadow_qr[que] + shadow_qs[que];
-      qs_cells = qs_cells + shadow_qs[que];
-      out_port_cells[que/NUM_PRIOS] = out_port_cells[que/NUM_PRIOS] + shadow_qr[que] +
-          shadow_qs[que];
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      in_cells  = in_cells + shadow_in[port];
-      out_cells = out_cells + shadow_out[port];
-    end
-  end
-
-  // conservation
-  reg ports_equal;
-
-  always @(*) begin
-    ports_equal = 1'b1;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      ports_equal = ports_equal && in_port_cells[port] == shadow_in[port] &&
-          out_port_cells[port] == shadow_out[port];
-    end
-  end
-
-  wire views_equal = group_cells == queue_cells;
-  wire in_totals_equal = in_cells == group_cells;
-  wire out_totals_equal = out_cells == queue_cells;
-  wire pools_equal = gs_cells == shadow_us && gh_cells == shadow_uh && qs_cells == shadow_osh;
-  wire conserved = views_equal && in_totals_equal && out_totals_equal && ports_equal && pools_equal;
-
-  // each slot lands once in every view
-  // These per-slot sums let the solver carry the view sums to the next batch.
-  reg slots_route;
-  reg [SUM_W-1:0] routed;
-  reg [SUM_W-1:0] landed;
-
-  always @(*) begin
-    slots_route = 1'b1;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      landed = take(slot, slot_eff[slot], slot_len);
-
-      routed = {SUM_W{1'b0}};
-      for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-        routed = routed + take(slot, grp_hit(slot, grp), slot_gr) +
-            take(slot, grp_hit(slot, grp), slot_gs) + take(slot, grp_hit(slot, grp), slot_gh);
-      end
-      slots_route = slots_route && routed == landed;
-
-      routed = {SUM_W{1'b0}};
-      for (int que = 0; que < NUM_QUEUES; que++) begin
-        routed = routed + take(slot, que_hit(slot, que), slot_qr) +
-            take(slot, que_hit(slot, que), slot_qs);
-      end
-      slots_route = slots_route && routed == landed;
-
-      routed = {SUM_W{1'b0}};
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        routed = routed + take(slot, in_hit(slot, port), slot_len);
-      end
-      slots_route = slots_route && routed == landed;
-
-      routed = {SUM_W{1'b0}};
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        routed = routed + take(slot, out_hit(slot, port), slot_len);
-      end
-      slots_route = slots_route && routed == landed;
-
-      routed = {SUM_W{1'b0}};
-      for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-        routed = routed + take(slot, grp_hit(slot, grp), slot_gs);
-      end
-      slots_route = slots_route && routed == take(slot, slot_eff[slot], slot_gs);
-
-      routed = {SUM_W{1'b0}};
-      for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-        routed = routed + take(slot, grp_hit(slot, grp), slot_gh);
-      end
-      slots_route = slots_route && routed == take(slot, slot_eff[slot], slot_gh);
-
-      routed = {SUM_W{1'b0}};
-      for (int que = 0; que < NUM_QUEUES; que++) begin
-        routed = routed + take(slot, que_hit(slot, que), slot_qs);
-      end
-      slots_route = slots_route && routed == take(slot, slot_eff[slot], slot_qs);
-
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        routed = {SUM_W{1'b0}};
-        for (int prio = 0; prio < NUM_PRIOS; prio++) begin
-          routed = routed + take(slot, grp_hit(slot, port * NUM_PRIOS + prio), slot_gr) +
-              take(slot, grp_hit(slot, port * NUM_PRIOS + prio), slot_gs) +
-              take(slot, grp_hit(slot, port * NUM_PRIOS + prio), slot_gh);
-        end
-        slots_route = slots_route && routed == take(slot, in_hit(slot, port), slot_len);
-        routed = {SUM_W{1'b0}};
-        for (int prio = 0; prio < NUM_PRIOS; prio++) begin
-          routed = routed + take(slot, que_hit(slot, port * NUM_PRIOS + prio), slot_qr) +
-              take(slot, que_hit(slot, port * NUM_PRIOS + prio), slot_qs);
-        end
-        slots_route = slots_route && routed == take(slot, out_hit(slot, port), slot_len);
-      end
-    end
-  end
-
-  // bounds, every count and the block total at most NUM_CELLS
-  reg counts_bounded;
-
-  always @(*) begin
-    counts_bounded = group_cells <= CELLS && shadow_us <= CELLS && shadow_uh <= CELLS &&
-        shadow_osh <= CELLS;
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      counts_bounded = counts_bounded && shadow_gr[grp] <= CELLS && shadow_gs[grp] <= CELLS &&
-          shadow_gh[grp] <= CELLS;
-    end
-    for (int que = 0; que < NUM_QUEUES; que++) begin
-      counts_bounded = counts_bounded && shadow_qr[que] <= CELLS && shadow_qs[que] <= CELLS;
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      counts_bounded = counts_bounded && shadow_in[port] <= CELLS && shadow_out[port] <= CELLS;
-    end
-  end
-
-  // returns of the batch in S3 against the counts left by the batches before it
-  reg returns_covered;
-
-  always @(*) begin
-    returns_covered = 1'b1;
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      returns_covered = returns_covered && -take(2, grp_hit(2, grp), slot_gr) - take(
-          3, grp_hit(3, grp), slot_gr) <= shadow_gr[grp] && -take(2, grp_hit(2, grp), slot_gs) -
-          take(3, grp_hit(3, grp), slot_gs) <= shadow_gs[grp] &&
-          -take(2, grp_hit(2, grp), slot_gh) - take(3, grp_hit(3, grp), slot_gh) <= shadow_gh[grp];
-    end
-    for (int que = 0; que < NUM_QUEUES; que++) begin
-      returns_covered = returns_covered && -take(2, que_hit(2, que), slot_qr) -
-          take(3, que_hit(3, que), slot_qr) <= shadow_qr[que] &&
-          -take(2, que_hit(2, que), slot_qs) - take(3, que_hit(3, que), slot_qs) <= shadow_qs[que];
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      returns_covered = returns_covered && -take(2, in_hit(2, port), slot_len) - take(
-          3, in_hit(3, port), slot_len) <= shadow_in[port] && -take(2, out_hit(2, port), slot_len) -
-          take(3, out_hit(3, port), slot_len) <= shadow_out[port];
-    end
-    returns_covered = returns_covered &&
-        -take(2, slot_eff[2], slot_gs) - take(3, slot_eff[3], slot_gs) <= shadow_us &&
-        -take(2, slot_eff[2], slot_gh) - take(3, slot_eff[3], slot_gh) <= shadow_uh &&
-        -take(2, slot_eff[2], slot_qs) - take(3, slot_eff[3], slot_qs) <= shadow_osh;
-  end
-
-  // charges of the batch in S3 against the limits it read
-  reg charges_limited;
-
-  always @(*) begin
-    charges_limited = next_us <= larger(shadow_us, wide(shared_size_at(CFG_LAG))) &&
-        next_uh <= larger(shadow_uh, wide(hdrm_size_at(CFG_LAG)));
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      charges_limited = charges_limited &&
-          next_gr[grp] <= larger(shadow_gr[grp], wide(grp_reserve_at(CFG_LAG, grp))) &&
-          next_gh[grp] <= larger(shadow_gh[grp], wide(grp_hdrm_limit_at(CFG_LAG, grp)));
-    end
-    for (int que = 0; que < NUM_QUEUES; que++) begin
-      charges_limited = charges_limited &&
-          next_qr[que] <= larger(shadow_qr[que], wide(que_reserve_at(CFG_LAG, que)));
-    end
-  end
-
-  // guarantee of the enqueue decision, assumed here: an admitted request is live, its parts fill
-  // both views, and its charges fit the limits its batch read against the counts it saw
+  // guarantee of the enqueue decision, split half, assumed here: an admitted request is live and
+  // its parts fill both views. The charge half is assumed by the proof of the counter bank.
   wire [1:0] enq_admit_s2 = u_commit.u_adm.u_enq.enq_admit_s2;
   wire [1:0] enq_live_s2 = u_commit.u_adm.u_enq.enq_live_s2;
   wire [2*REASON_W-1:0] enq_reason_s2 = u_commit.u_adm.u_enq.enq_reason_s2;
@@ -820,68 +364,21 @@ module bv_commit_formal (
   wire [2*LEN_W-1:0] enq_qs_s2 = u_commit.u_adm.u_enq.enq_qs_s2;
 
   reg enq_split_kept;
-  reg enq_charges_fit;
-  reg [SUM_W-1:0] charged;
 
   always @(*) begin
     enq_split_kept = 1'b1;
     for (int lane = 0; lane < 2; lane++) begin
       enq_split_kept = enq_split_kept && (!enq_admit_s2[lane] || (enq_live_s2[lane] &&
           enq_reason_s2[REASON_W*lane+:REASON_W] == RSN_ADMIT &&
-          {1'b0, enq_gr_s2[LEN_W*lane+:LEN_W]} + {1'b0, enq_gs_s2[LEN_W*lane+:LEN_W]} +
-          {1'b0, enq_gh_s2[LEN_W*lane+:LEN_W]} == {1'b0, enq_part_len_s2[LEN_W*lane+:LEN_W]} &&
-          {1'b0, enq_qr_s2[LEN_W*lane+:LEN_W]} + {1'b0, enq_qs_s2[LEN_W*lane+:LEN_W]} ==
-          {1'b0, enq_part_len_s2[LEN_W*lane+:LEN_W]}));
-    end
-
-    charged = wide(acct_in_sh_use) + take(0, slot_eff[0], slot_gs) + take(1, slot_eff[1], slot_gs);
-    enq_charges_fit = charged <= larger(wide(acct_in_sh_use), wide(shared_size_at(CFG_LAG)));
-    charged = wide(acct_hr_use) + take(0, slot_eff[0], slot_gh) + take(1, slot_eff[1], slot_gh);
-    enq_charges_fit = enq_charges_fit &&
-        charged <= larger(wide(acct_hr_use), wide(hdrm_size_at(CFG_LAG)));
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      charged = wide(count_at(acct_g_res_use, grp)) + take(0, grp_hit(0, grp), slot_gr) +
-          take(1, grp_hit(1, grp), slot_gr);
-      enq_charges_fit = enq_charges_fit && charged <=
-          larger(wide(count_at(acct_g_res_use, grp)), wide(grp_reserve_at(CFG_LAG, grp)));
-      charged = wide(count_at(acct_g_hr_use, grp)) + take(0, grp_hit(0, grp), slot_gh) +
-          take(1, grp_hit(1, grp), slot_gh);
-      enq_charges_fit = enq_charges_fit && charged <=
-          larger(wide(count_at(acct_g_hr_use, grp)), wide(grp_hdrm_limit_at(CFG_LAG, grp)));
-    end
-    for (int que = 0; que < NUM_QUEUES; que++) begin
-      charged = wide(count_at(acct_q_res_use, que)) + take(0, que_hit(0, que), slot_qr) +
-          take(1, que_hit(1, que), slot_qr);
-      enq_charges_fit = enq_charges_fit && charged <=
-          larger(wide(count_at(acct_q_res_use, que)), wide(que_reserve_at(CFG_LAG, que)));
+          {2'b00, enq_gr_s2[LEN_W*lane+:LEN_W]} + {2'b00, enq_gs_s2[LEN_W*lane+:LEN_W]} +
+          {2'b00, enq_gh_s2[LEN_W*lane+:LEN_W]} == {2'b00, enq_part_len_s2[LEN_W*lane+:LEN_W]} &&
+          {2'b00, enq_qr_s2[LEN_W*lane+:LEN_W]} + {2'b00, enq_qs_s2[LEN_W*lane+:LEN_W]} ==
+          {2'b00, enq_part_len_s2[LEN_W*lane+:LEN_W]}));
     end
   end
 
   always @(*) begin
     assume (enq_split_kept);
-    if (started && rst_n) begin
-      assume (enq_charges_fit);
-    end
-  end
-
-  // configuration rule, ingress half, with every limit held while a batch may still use it.
-  // The next ingress total is compared with it one term at a time.
-  reg [SUM_W-1:0] rule_cells;
-  reg [SUM_W-1:0] next_cells;
-  reg rule_covers_next;
-
-  always @(*) begin
-    rule_cells = larger(wide(held_shared_size), shadow_us);
-    next_cells = next_us;
-    rule_covers_next = next_cells <= rule_cells;
-    rule_cells = rule_cells + larger(wide(held_hdrm_size), shadow_uh);
-    next_cells = next_cells + next_uh;
-    rule_covers_next = rule_covers_next && next_cells <= rule_cells;
-    for (int grp = 0; grp < NUM_GROUPS; grp++) begin
-      rule_cells = rule_cells + larger(wide(held_grp_reserve[CNT_W*grp+:CNT_W]), shadow_gr[grp]);
-      next_cells = next_cells + next_gr[grp];
-      rule_covers_next = rule_covers_next && next_cells <= rule_cells;
-    end
   end
 
   // pipeline invariants, each register against the counters and the limits its batch read
@@ -1090,50 +587,22 @@ module bv_commit_formal (
 
   wire contracts_in_domain = u_rls_contract.in_domain;
 
-  wire pipeline_consistent = stage1_consistent && stage2_consistent && stage3_consistent &&
-      contracts_in_domain;
-  wire checks_pass = shadows_match && conserved && slots_route && counts_bounded &&
-      returns_covered && pipeline_consistent && charges_limited && rule_covers_next;
-
-  wire rule_kept = rule_cells <= CELLS;
+  // the effective flags are reset, so a batch in reset charges nothing
+  wire reset_empty = rst_n || (enq_eff == 2'b00 && rel_eff == 2'b00);
 
   always @(*) begin
-    if (started && checks_pass) begin
-      assume (rule_kept);
-    end
-  end
+    // contract of the counter bank
+    assert (batch_split);
+    assert (returns_covered);
+    assert (reset_empty);
 
-  always @(*) begin
-    if (rst_n) begin
-      // counters follow their lanes
-      assert (shadows_match);
-      assert (slots_route);
+    // nothing moved by a rejected request
+    assert (verdicts_match);
 
-      // cells conserved
-      assert (views_equal);
-      assert (in_totals_equal);
-      assert (out_totals_equal);
-      assert (ports_equal);
-      assert (pools_equal);
-
-      // no count past NUM_CELLS
-      assert (counts_bounded);
-
-      // no return larger than its count, and nothing moved by a rejected request
-      assert (returns_covered);
-      assert (verdicts_match);
-
-      // pipeline registers agree with the counters
-      assert (stage1_consistent);
-      assert (stage2_consistent);
-      assert (stage3_consistent);
-      assert (contracts_in_domain);
-
-      // no charge past a limit, so the rule bounds the next total
-      // A batch reaches S3 only after the limit history has filled, so no guard is needed.
-      assert (charges_limited);
-      assert (rule_covers_next);
-    end
+    // pipeline registers agree with the counters
+    assert (stage1_consistent);
+    assert (stage2_consistent);
+    assert (contracts_in_domain);
   end
 
 endmodule
