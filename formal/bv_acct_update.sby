@@ -19,10 +19,13 @@ rule
 next
 regs
 init
+reach
 
 [options]
-mode prove
-depth 1
+~reach: mode prove
+~reach: depth 1
+reach: mode cover
+reach: depth 8
 
 [engines]
 smtbmc yices
@@ -49,6 +52,7 @@ rule: read_slang --blackboxed-module bv_clk_gate --top bv_acct_update_formal -I 
 next: read_slang --blackboxed-module bv_clk_gate --top bv_acct_update_formal -I rtl/include rtl/bv_acct.v bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_acct_update_sums.sv bv_acct_update_formal.sv -G CHECK=11
 regs: read_slang --blackboxed-module bv_clk_gate --top bv_acct_update_formal -I rtl/include rtl/bv_acct.v bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_acct_update_sums.sv bv_acct_update_formal.sv -G CHECK=13
 init: read_slang --blackboxed-module bv_clk_gate --top bv_acct_update_formal -I rtl/include rtl/bv_acct.v bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_acct_update_sums.sv bv_acct_update_formal.sv -G CHECK=14
+reach: read_slang --blackboxed-module bv_clk_gate --top bv_acct_update_formal -I rtl/include rtl/bv_acct.v bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_acct_update_sums.sv bv_acct_update_formal.sv -G CHECK=14
 hierarchy -top bv_acct_update_formal
 proc
 cutpoint w:u_acct.g?_total w:u_acct.q?_total w:u_acct.in_total w:u_acct.out_total

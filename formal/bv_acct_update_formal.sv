@@ -80,6 +80,9 @@ module bv_acct_update_formal (
   localparam P_INIT = 13;
   localparam NUM_PROPS = 14;
 
+  // a cover task, to show that the assumptions leave full buffers and full batches reachable
+  localparam P_REACH = NUM_PROPS;
+
   // properties of the current state a task may assume
   localparam S_MATCH = 0;
   localparam S_VIEWS = 1;
@@ -107,6 +110,7 @@ module bv_acct_update_formal (
         P_CHARGES_LIMITED: env_uses = (5'b1 << E_FITS) | (5'b1 << E_COVERED);
         P_TOTAL_NEXT: env_uses = 5'b1 << E_RULE;
         P_BOUNDED_NEXT: env_uses = 5'b1 << E_COVERED;
+        P_REACH: env_uses = 5'b11111;
         default: env_uses = 5'b0;
       endcase
     end
@@ -127,6 +131,7 @@ module bv_acct_update_formal (
         P_CHARGES_LIMITED: state_uses = (1 << S_MATCH) | (1 << S_BOUNDED) | (1 << S_POOLS);
         P_RULE_COVERS_NEXT: state_uses = 1 << S_BOUNDED;
         P_NEXT_WITHIN: state_uses = (1 << S_MATCH) | (1 << S_BOUNDED);
+        P_REACH: state_uses = {NUM_STATE{1'b1}};
         default: state_uses = {NUM_STATE{1'b0}};
       endcase
     end
@@ -1180,5 +1185,14 @@ module bv_acct_update_formal (
       end
     end
   end
+
+  generate
+    if (CHECK == P_REACH) begin : g_reach
+      always @(*) begin
+        cover (shadow_in[0+:SUM_W] + shadow_in[SUM_W+:SUM_W] == CELLS);
+        cover (slot_eff == 4'b1111 && shadow_us != 0 && shadow_uh != 0);
+      end
+    end
+  endgenerate
 
 endmodule

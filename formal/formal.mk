@@ -2,7 +2,7 @@
 GRP_TASKS := term0 term1 term3 term4 term5 term6 hdrm0 hdrm1 hdrm2 hdrm3 hdrm4 hdrm5 \
 	hdrm6_0 hdrm6_1 hdrm6_2 hdrm6_3 hdrm7
 ACCT_TASKS := match_qs match_gs match_qr match_gr match_gh match_ports next match_pools \
-	views route limited rule bounded total ports in_totals out_totals pools regs init
+	views route limited rule bounded total ports in_totals out_totals pools regs init reach
 
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
