@@ -1,16 +1,24 @@
 [tasks]
+fields
+split
+verdicts
+stage2
 prove
 
 [options]
-prove: mode prove
-prove: depth 1
+mode prove
+depth 1
 
 [engines]
 smtbmc yices
 
 [script]
 read_verilog bv_clk_gate_open.v
-read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv
+fields: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=0
+split: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=1
+verdicts: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=2
+stage2: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=3
+prove: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=4
 hierarchy -top bv_commit_formal
 proc
 cutpoint w:u_commit.u_adm.u_enq.enq_admit_s2 w:u_commit.u_adm.u_enq.enq_reason_s2

@@ -36,6 +36,14 @@ module bv_commit_formal (
   localparam NUM_PRIOS = 2;
   localparam NUM_CELLS = 32;
 
+  // property checked by this task
+  parameter CHECK = 0;
+  localparam C_FIELDS = 0;
+  localparam C_SPLIT = 1;
+  localparam C_VERDICTS = 2;
+  localparam C_STAGE2 = 3;
+  localparam C_OPEN = 4;
+
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_widths.vh"
@@ -339,16 +347,13 @@ module bv_commit_formal (
       .next_within        (next_within)
   );
 
-  // Proven of the counter bank from the contract of the cycles before, so it is assumed here
-  // one cycle late. No counter wraps, and a count forwarded to S2 is the count it becomes.
-  reg within_held = 1'b1;
-
-  always @(posedge clk) begin
-    within_held <= next_within;
-  end
-
+  // Proven of the counter bank from the contract of this cycle and the ones before, and used
+  // here for the contract of the next cycle only. No counter wraps, and a count forwarded to
+  // S2 is the count it becomes.
   always @(*) begin
-    assume (within_held);
+    if (CHECK != C_FIELDS) begin
+      assume (next_within);
+    end
   end
 
   // guarantee of the enqueue decision, split half, assumed here: an admitted request is live and
@@ -572,6 +577,30 @@ module bv_commit_formal (
     end
   end
 
+  // well-formed S2 lanes, carried over from S1
+  reg stage2_fields;
+
+  always @(*) begin
+    stage2_fields = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      stage2_fields = stage2_fields && (!enq_valid_s2[lane] || well_formed(
+          enq_malformed_s2[lane],
+          enq_len_s2[LEN_W*lane+:LEN_W],
+          enq_grp_s2[GIDX_W*lane+:GIDX_W],
+          enq_que_s2[QIDX_W*lane+:QIDX_W],
+          enq_in_pidx_s2[PIDX_W*lane+:PIDX_W],
+          enq_out_pidx_s2[PIDX_W*lane+:PIDX_W]
+      )) && (!rel_valid_s2[lane] || well_formed(
+          rel_malformed_s2[lane],
+          rel_len_s2[LEN_W*lane+:LEN_W],
+          rel_grp_s2[GIDX_W*lane+:GIDX_W],
+          rel_que_s2[QIDX_W*lane+:QIDX_W],
+          rel_in_pidx_s2[PIDX_W*lane+:PIDX_W],
+          rel_out_pidx_s2[PIDX_W*lane+:PIDX_W]
+      ));
+    end
+  end
+
   // a release with an error changes nothing, and neither does an enqueue that is not admitted
   reg verdicts_match;
 
@@ -590,19 +619,227 @@ module bv_commit_formal (
   // the effective flags are reset, so a batch in reset charges nothing
   wire reset_empty = rst_n || (enq_eff == 2'b00 && rel_eff == 2'b00);
 
+  // values the counters and the S2 and S3 registers take at the next edge
+  wire [NUM_GROUPS*CNT_W-1:0] gr_next = u_commit.u_acct.g_res_next;
+  wire [NUM_GROUPS*CNT_W-1:0] gs_next = u_commit.u_acct.g_sh_next;
+  wire [NUM_GROUPS*CNT_W-1:0] gh_next = u_commit.u_acct.g_hr_next;
+  wire [NUM_QUEUES*CNT_W-1:0] qr_next = u_commit.u_acct.q_res_next;
+  wire [NUM_QUEUES*CNT_W-1:0] qs_next = u_commit.u_acct.q_sh_next;
+
+  wire [1:0] enq_eff_next = rst_n ? u_commit.u_adm.adm_enq_eff_s2 : 2'b00;
+  wire [1:0] rel_eff_next = rst_n ? u_commit.u_adm.adm_rel_eff_s2 : 2'b00;
+  wire [1:0] vrd_valid_next = rst_n ? enq_valid_s2 : 2'b00;
+  wire [1:0] rel_valid_next = rst_n ? rel_valid_s2 : 2'b00;
+  reg [2*GIDX_W-1:0] enq_grp_next;
+  reg [2*QIDX_W-1:0] enq_que_next;
+  reg [2*PIDX_W-1:0] enq_in_next;
+  reg [2*PIDX_W-1:0] enq_out_next;
+  reg [2*LEN_W-1:0] enq_len_next;
+  reg [2*LEN_W-1:0] enq_gr_next;
+  reg [2*LEN_W-1:0] enq_gs_next;
+  reg [2*LEN_W-1:0] enq_gh_next;
+  reg [2*LEN_W-1:0] enq_qr_next;
+  reg [2*LEN_W-1:0] enq_qs_next;
+  reg [2*REASON_W-1:0] reason_next;
+  reg [2*GIDX_W-1:0] rel_grp_next;
+  reg [2*QIDX_W-1:0] rel_que_next;
+  reg [2*PIDX_W-1:0] rel_in_next;
+  reg [2*PIDX_W-1:0] rel_out_next;
+  reg [2*LEN_W-1:0] rel_len_next;
+  reg [2*LEN_W-1:0] rel_gr_next;
+  reg [2*LEN_W-1:0] rel_gs_next;
+  reg [2*LEN_W-1:0] rel_gh_next;
+  reg [2*LEN_W-1:0] rel_qr_next;
+  reg [2*LEN_W-1:0] rel_qs_next;
+  reg [2*RERR_W-1:0] error_next;
+
   always @(*) begin
-    // contract of the counter bank
-    assert (batch_split);
-    assert (returns_covered);
-    assert (reset_empty);
+    enq_grp_next = enq_grp;
+    enq_que_next = enq_que;
+    enq_in_next = enq_in_port;
+    enq_out_next = enq_out_port;
+    enq_len_next = enq_len;
+    enq_gr_next = enq_gr;
+    enq_gs_next = enq_gs;
+    enq_gh_next = enq_gh;
+    enq_qr_next = enq_qr;
+    enq_qs_next = enq_qs;
+    reason_next = u_commit.adm_vrd_reason_s3;
+    rel_grp_next = rel_grp;
+    rel_que_next = rel_que;
+    rel_in_next = rel_in_port;
+    rel_out_next = rel_out_port;
+    rel_len_next = rel_len;
+    rel_gr_next = rel_gr;
+    rel_gs_next = rel_gs;
+    rel_gh_next = rel_gh;
+    rel_qr_next = rel_qr;
+    rel_qs_next = rel_qs;
+    error_next = u_commit.adm_rel_error_s3;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (enq_valid_s2[lane]) begin
+        enq_grp_next[GIDX_W*lane+:GIDX_W] = enq_grp_s2[GIDX_W*lane+:GIDX_W];
+        enq_que_next[QIDX_W*lane+:QIDX_W] = enq_que_s2[QIDX_W*lane+:QIDX_W];
+        enq_in_next[PIDX_W*lane+:PIDX_W] = enq_in_pidx_s2[PIDX_W*lane+:PIDX_W];
+        enq_out_next[PIDX_W*lane+:PIDX_W] = enq_out_pidx_s2[PIDX_W*lane+:PIDX_W];
+        enq_len_next[LEN_W*lane+:LEN_W] = enq_len_s2[LEN_W*lane+:LEN_W];
+        enq_gr_next[LEN_W*lane+:LEN_W] = enq_gr_s2[LEN_W*lane+:LEN_W];
+        enq_gs_next[LEN_W*lane+:LEN_W] = enq_gs_s2[LEN_W*lane+:LEN_W];
+        enq_gh_next[LEN_W*lane+:LEN_W] = enq_gh_s2[LEN_W*lane+:LEN_W];
+        enq_qr_next[LEN_W*lane+:LEN_W] = enq_qr_s2[LEN_W*lane+:LEN_W];
+        enq_qs_next[LEN_W*lane+:LEN_W] = enq_qs_s2[LEN_W*lane+:LEN_W];
+        reason_next[REASON_W*lane+:REASON_W] = enq_malformed_s2[lane] ? RSN_MALFORMED :
+            enq_reason_s2[REASON_W*lane+:REASON_W];
+      end
+      if (rel_valid_s2[lane]) begin
+        rel_grp_next[GIDX_W*lane+:GIDX_W] = rel_grp_s2[GIDX_W*lane+:GIDX_W];
+        rel_que_next[QIDX_W*lane+:QIDX_W] = rel_que_s2[QIDX_W*lane+:QIDX_W];
+        rel_in_next[PIDX_W*lane+:PIDX_W] = rel_in_pidx_s2[PIDX_W*lane+:PIDX_W];
+        rel_out_next[PIDX_W*lane+:PIDX_W] = rel_out_pidx_s2[PIDX_W*lane+:PIDX_W];
+        rel_len_next[LEN_W*lane+:LEN_W] = rel_len_s2[LEN_W*lane+:LEN_W];
+        rel_gr_next[LEN_W*lane+:LEN_W] = u_commit.u_adm.rel_gr_s2[LEN_W*lane+:LEN_W];
+        rel_gs_next[LEN_W*lane+:LEN_W] = u_commit.u_adm.rel_gs_s2[LEN_W*lane+:LEN_W];
+        rel_gh_next[LEN_W*lane+:LEN_W] = u_commit.u_adm.rel_gh_s2[LEN_W*lane+:LEN_W];
+        rel_qr_next[LEN_W*lane+:LEN_W] = u_commit.u_adm.rel_qr_s2[LEN_W*lane+:LEN_W];
+        rel_qs_next[LEN_W*lane+:LEN_W] = u_commit.u_adm.rel_qs_s2[LEN_W*lane+:LEN_W];
+        error_next[RERR_W*lane+:RERR_W] = rel_malformed_s2[lane] ? RERR_MALFORMED :
+            u_commit.u_adm.rel_count_err_s2[lane] ? RERR_COUNT : RERR_NONE;
+      end
+    end
+  end
 
-    // nothing moved by a rejected request
-    assert (verdicts_match);
+  wire split_next;
+  wire covered_next;
+  wire unused_within_next;
 
-    // pipeline registers agree with the counters
-    assert (stage1_consistent);
-    assert (stage2_consistent);
-    assert (contracts_in_domain);
+  bv_acct_update_contract #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_PRIOS(NUM_PRIOS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_next_contract (
+      .adm_enq_eff_s3     (enq_eff_next),
+      .adm_enq_grp_s3     (enq_grp_next),
+      .adm_enq_que_s3     (enq_que_next),
+      .adm_enq_in_port_s3 (enq_in_next),
+      .adm_enq_out_port_s3(enq_out_next),
+      .adm_enq_len_s3     (enq_len_next),
+      .adm_enq_gr_s3      (enq_gr_next),
+      .adm_enq_gs_s3      (enq_gs_next),
+      .adm_enq_gh_s3      (enq_gh_next),
+      .adm_enq_qr_s3      (enq_qr_next),
+      .adm_enq_qs_s3      (enq_qs_next),
+      .adm_rel_eff_s3     (rel_eff_next),
+      .adm_rel_grp_s3     (rel_grp_next),
+      .adm_rel_que_s3     (rel_que_next),
+      .adm_rel_in_port_s3 (rel_in_next),
+      .adm_rel_out_port_s3(rel_out_next),
+      .adm_rel_len_s3     (rel_len_next),
+      .adm_rel_gr_s3      (rel_gr_next),
+      .adm_rel_gs_s3      (rel_gs_next),
+      .adm_rel_gh_s3      (rel_gh_next),
+      .adm_rel_qr_s3      (rel_qr_next),
+      .adm_rel_qs_s3      (rel_qs_next),
+      .acct_g_res_use     (gr_next),
+      .acct_g_sh_use      (gs_next),
+      .acct_g_hr_use      (gh_next),
+      .acct_q_res_use     (qr_next),
+      .acct_q_sh_use      (qs_next),
+      .acct_in_total      (acct_in_total),
+      .acct_out_total     (acct_out_total),
+      .acct_in_sh_use     (acct_in_sh_use),
+      .acct_out_sh_use    (acct_out_sh_use),
+      .acct_hr_use        (acct_hr_use),
+      .batch_split        (split_next),
+      .returns_covered    (covered_next),
+      .next_within        (unused_within_next)
+  );
+
+  reg verdicts_next;
+  reg stage2_next;
+  wire [3:0] prev_eff_next = {rel_eff_next, enq_eff_next};
+  wire [4*GIDX_W-1:0] prev_grp_next = {rel_grp_next, enq_grp_next};
+  wire [4*QIDX_W-1:0] prev_que_next = {rel_que_next, enq_que_next};
+
+  function automatic [CNT_W-1:0] next_at;
+    input [NUM_GROUPS*CNT_W-1:0] bus;
+    input [GIDX_W-1:0] index;
+    begin
+      next_at = bus[CNT_W*index+:CNT_W];
+    end
+  endfunction
+
+  always @(*) begin
+    verdicts_next = 1'b1;
+    stage2_next = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      verdicts_next = verdicts_next && rel_eff_next[lane] == (rel_valid_next[lane] &&
+          error_next[RERR_W*lane+:RERR_W] == RERR_NONE) && (!enq_eff_next[lane] ||
+          (vrd_valid_next[lane] && reason_next[REASON_W*lane+:REASON_W] == RSN_ADMIT));
+      if (rel_valid_s1[lane]) begin
+        stage2_next = stage2_next && u_commit.u_adm.u_operands.rel_cnt_gt_s1[ROOM_W*lane+:ROOM_W] ==
+            ROOM_W'(wide(next_at(gr_next, rel_grp_s1[GIDX_W*lane+:GIDX_W])) +
+            wide(next_at(gs_next, rel_grp_s1[GIDX_W*lane+:GIDX_W])) +
+            wide(next_at(gh_next, rel_grp_s1[GIDX_W*lane+:GIDX_W]))) &&
+            u_commit.u_adm.u_operands.rel_cnt_gh_s1[ROOM_W*lane+:ROOM_W] ==
+            ROOM_W'(next_at(gh_next, rel_grp_s1[GIDX_W*lane+:GIDX_W])) &&
+            u_commit.u_adm.u_operands.rel_cnt_gs_s1[ROOM_W*lane+:ROOM_W] ==
+            ROOM_W'(next_at(gs_next, rel_grp_s1[GIDX_W*lane+:GIDX_W])) &&
+            u_commit.u_adm.u_operands.rel_cnt_qt_s1[ROOM_W*lane+:ROOM_W] ==
+            ROOM_W'(wide(next_at(qr_next, rel_que_s1[QIDX_W*lane+:QIDX_W])) +
+            wide(next_at(qs_next, rel_que_s1[QIDX_W*lane+:QIDX_W]))) &&
+            u_commit.u_adm.u_operands.rel_cnt_qs_s1[ROOM_W*lane+:ROOM_W] ==
+            ROOM_W'(next_at(qs_next, rel_que_s1[QIDX_W*lane+:QIDX_W]));
+        for (int prev = 0; prev < 4; prev++) begin
+          stage2_next = stage2_next && (!prev_eff_next[prev] ||
+              (u_commit.u_adm.u_operands.rel_grp_match_s1[4*lane+prev] ==
+              (rel_grp_s1[GIDX_W*lane+:GIDX_W] == prev_grp_next[GIDX_W*prev+:GIDX_W]) &&
+              u_commit.u_adm.u_operands.rel_que_match_s1[4*lane+prev] ==
+              (rel_que_s1[QIDX_W*lane+:QIDX_W] == prev_que_next[QIDX_W*prev+:QIDX_W])));
+        end
+      end
+    end
+    if (rel_valid_s1 == 2'b11) begin
+      stage2_next = stage2_next && u_commit.u_adm.u_operands.rel_same_grp_s1 ==
+          (rel_grp_s1[0+:GIDX_W] == rel_grp_s1[GIDX_W+:GIDX_W]) &&
+          u_commit.u_adm.u_operands.rel_same_que_s1 ==
+          (rel_que_s1[0+:QIDX_W] == rel_que_s1[QIDX_W+:QIDX_W]) &&
+          u_commit.u_adm.u_operands.rel_len_pair_s1 ==
+          {1'b0, rel_len_s1[0+:LEN_W]} + {1'b0, rel_len_s1[LEN_W+:LEN_W]};
+    end
+  end
+
+  // The counters and the S2 and S3 registers load the values above, so a property proven of
+  // them holds of the registers one cycle later. Field and fetch invariants carry over by
+  // themselves and are proven by plain induction. The contract window of the release
+  // decision and the returns of the next batch do not finish yet and share one task.
+  always @(*) begin
+    if (CHECK == C_FIELDS) begin
+      assert (reset_empty);
+      assert (stage1_consistent);
+      assert (stage2_fields);
+    end else begin
+      assume (reset_empty);
+      assume (stage1_consistent);
+      assume (stage2_consistent);
+      assume (batch_split);
+      assume (returns_covered);
+      assume (verdicts_match);
+      if (CHECK == C_OPEN) begin
+        assert (contracts_in_domain);
+        assert (covered_next);
+      end else begin
+        assume (contracts_in_domain);
+        if (CHECK == C_SPLIT) begin
+          assert (split_next);
+        end
+        if (CHECK == C_VERDICTS) begin
+          assert (verdicts_next);
+        end
+        if (CHECK == C_STAGE2) begin
+          assert (stage2_next);
+        end
+      end
+    end
   end
 
 endmodule

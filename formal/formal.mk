@@ -7,16 +7,20 @@ ACCT_TASKS := match_qs match_gs match_qr match_gr match_gh match_ports next matc
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
 	bv_commit_acct.prove \
+	bv_commit_acct.stage2 \
 	bv_top_lanes.order \
 	bv_top_lanes.ready \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
+	$(addprefix bv_acct_update.,$(ACCT_TASKS)) \
 	bv_adm_rls \
 	bv_pfc_xoff \
 	bv_adm_fwd \
 	bv_adm_que \
 	bv_adm_ret \
 	bv_acct_slots \
-	$(addprefix bv_acct_update.,$(ACCT_TASKS))
+	bv_commit_acct.verdicts \
+	bv_commit_acct.split \
+	bv_commit_acct.fields
 
 # proofs that do not finish yet, each listed with its reason in the README's
 # known issues; they run and report, and their result does not fail the target

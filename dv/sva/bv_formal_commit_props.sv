@@ -481,10 +481,10 @@ module bv_formal_commit_props #(
     enq_split_kept = 1'b1;
     for (int lane = 0; lane < 2; lane++) begin
       enq_split_kept &= !adm_enq_eff_s3[lane] ||
-          ({1'b0, adm_enq_gr_s3[LEN_W*lane+:LEN_W]} + {1'b0, adm_enq_gs_s3[LEN_W*lane+:LEN_W]} +
-          {1'b0, adm_enq_gh_s3[LEN_W*lane+:LEN_W]} == {1'b0, adm_enq_len_s3[LEN_W*lane+:LEN_W]} &&
-          {1'b0, adm_enq_qr_s3[LEN_W*lane+:LEN_W]} + {1'b0, adm_enq_qs_s3[LEN_W*lane+:LEN_W]} ==
-          {1'b0, adm_enq_len_s3[LEN_W*lane+:LEN_W]});
+          ({2'b00, adm_enq_gr_s3[LEN_W*lane+:LEN_W]} + {2'b00, adm_enq_gs_s3[LEN_W*lane+:LEN_W]} +
+          {2'b00, adm_enq_gh_s3[LEN_W*lane+:LEN_W]} == {2'b00, adm_enq_len_s3[LEN_W*lane+:LEN_W]} &&
+          {2'b00, adm_enq_qr_s3[LEN_W*lane+:LEN_W]} + {2'b00, adm_enq_qs_s3[LEN_W*lane+:LEN_W]} ==
+          {2'b00, adm_enq_len_s3[LEN_W*lane+:LEN_W]});
     end
 
     charged = count(acct_in_sh_use) + take(0, slot_eff[0], slot_gs) + take(1, slot_eff[1], slot_gs);
