@@ -33,10 +33,16 @@ a reserve or a limit below its use is covered.
      - bv_pfc
      - nothing beyond reset. Counts, pool use and configuration take any value
        in every cycle.
+   * - ``bv_acct_update_formal``
+     - bv_acct
+     - the ingress half of the configuration rule, the proven contract of the
+       slot totals, the batch contract and the charge half of the enqueue
+       guarantee below
    * - ``bv_commit_formal``
      - bv_commit
-     - the ingress half of the configuration rule, the proven contracts of the
-       release decision and the slot totals, and the enqueue guarantee below
+     - the proven contracts of the release decision and the slot totals, the
+       split half of the enqueue guarantee and the counter bound proven by
+       ``bv_acct_update``
    * - ``bv_top_formal``
      - bv_top
      - nothing beyond reset. APB accesses, PFC ready and every request and
@@ -94,17 +100,27 @@ Proofs
        cycle, ``X`` follows the state rule of the specification exactly, a
        change of ``X`` is pending and a stalled request stays pending.
      - abc pdr, unbounded
-   * - ``bv_commit_acct``
-     - bv_commit. Cells are conserved across simultaneous charges and returns.
+   * - ``bv_acct_update``
+     - bv_acct. Cells are conserved across simultaneous charges and returns.
        The sums of group counts, queue counts, ingress port totals and egress
        port totals are equal, each port total equals its groups or queues, and
        ``US``, ``UH`` and the egress shared use each equal the sum of their
        per-group or per-queue counts. Every counter moves by exactly the lanes
-       that hit it and stays within 0 to ``NUM_CELLS``, so none underflows. No
-       return is larger than the count it leaves, a release answered with an
-       error changes no counter, and an enqueue that is not admitted charges
-       nothing.
-     - smtbmc yices, k-induction, depth 2, does not finish (see below)
+       that hit it and stays within 0 to ``NUM_CELLS``, and the batch in S3
+       leaves every counter within 0 to ``NUM_CELLS``, so none underflows or
+       wraps. Each property is a task of its own.
+     - smtbmc yices, k-induction, depth 1, 20 tasks, and one cover task
+   * - ``bv_commit_acct``
+     - bv_commit. The batch in S3 meets the batch contract of the counter bank.
+       An effective request fills both views and names the ports of its group
+       and queue (``split``), a release answered with an error changes no
+       counter and an enqueue that is not admitted charges nothing
+       (``verdicts``), the S2 counts of the release lanes are the counts of
+       the counters (``stage2``), and the S1 and S2 fields are well formed and
+       the S1 counts fetched right (``fields``). That no return is larger than
+       the count it leaves, and the contract window of the release decision,
+       are the task ``prove``, which does not finish (see below).
+     - smtbmc yices, k-induction, depth 1, 5 tasks
    * - ``bv_top_lanes.order``
      - bv_top. Every accepted enqueue gets exactly one verdict and every
        accepted release exactly one response, in acceptance order per lane. A
@@ -165,34 +181,121 @@ taken right after elaboration, before any optimization. Taken after ``prep``,
 Yosys can merge a contract with the logic it replaces, so the assumption
 becomes a constant and the cut net is left free.
 
-The enqueue decision bv_adm_enq is cut in ``bv_commit_acct`` as well, and no
-proof of it runs. In its place the commit-path proof assumes the enqueue
-guarantee: an admitted request is live and answered ``ADMIT``, its reserve,
-shared and headroom parts add up to its length and so do its queue parts, and
-the charges of the batch in S3 leave ``GR``, ``GH``, ``QR``, ``US`` and ``UH``
-at or below the larger of their count and the limit the batch read. The proofs
-of bv_adm_grp and bv_adm_que show the split of one lane for the rooms it is
-given, but the forwarding into those rooms and the second lane are covered by
-no proof. The guarantee is checked in simulation by
-``a_formal_enqueue_split`` and ``a_formal_enqueue_fits`` and by the model
-comparison.
+The commit path is proven in two parts that meet at the batch in S3, the one
+the counters take at the next edge. ``bv_acct_update`` proves conservation and
+the counter bounds of bv_acct alone, with its S3 inputs free except for the
+batch contract (``formal/bv_acct_update_contract.sv``). ``bv_commit_acct``
+shows that the admission pipeline of bv_commit drives batches that meet it,
+and proves all of it but the returns term. The batch contract holds three
+terms:
 
-The harness keeps a shadow copy of every counter at the width of the sums. A
-shadow moves by exactly the lanes that hit it, and each counter is asserted
-equal to its shadow. The sums of both views, the port totals and the pools are
-taken over the shadows, and a helper assertion per lane states that the lane
-lands once in each view. With them the solver can reorder the additions, which
-it cannot do through the indexed counter updates. Helper assertions also tie
-the S1 and S2 registers of the release lanes to the counters they read, and the
-contract window of the release decision is asserted.
+- Every effective slot has a nonzero length, its reserve, shared and headroom
+  parts add up to it and so do its queue parts, and its ingress and egress
+  ports are the upper bits of its group and queue.
+- For every group and queue counter, the returns of the batch that hit it are
+  at most its count.
+- No slot is effective while ``rst_n`` is low.
 
-The induction step of ``bv_commit_acct`` does not finish. On a shared machine
-yices ran 30 minutes at depth 2 without an answer, bitwuzla at depth 2, yices at
-depth 1 and abc pdr were stopped after 5 to 15 minutes without one, and a
-bounded check from reset had not finished step 5 after 15 minutes. The
-proof stays in ``make formal``, where it ends in a time-out and fails the
-target, so conservation and the absence of underflow are not proven. They are
-checked in every simulation by the twins below.
+In the other direction, ``bv_acct_update`` proves that every counter plus the
+charges and less the returns of the batch lies within 0 to ``NUM_CELLS``.
+``bv_commit_acct`` assumes this of the batch in S3 and uses it only for the
+batch that follows. The release decision reads counts forwarded past the batch
+in S3, so the bound tells it that the count it checks is the count the counter
+will hold. The bound in a cycle rests on the
+batch contract of that cycle and the ones before, and the batch contract of a
+cycle rests on the bound of the cycles before, so by induction over the cycles
+both hold in every cycle.
+
+The enqueue decision bv_adm_enq is cut in ``bv_commit_acct``, and no proof of
+it runs here. Its guarantee is assumed in two halves. ``bv_commit_acct``
+assumes the split half: an admitted request is live and answered ``ADMIT``,
+and its reserve, shared and headroom parts add up to its length and so do its
+queue parts, summed at 8 bits so that the sum cannot wrap. ``bv_acct_update``
+assumes the charge half: the charges of the batch in S3 leave ``GR``, ``GH``,
+``QR``, ``US`` and ``UH`` at or below the larger of their count and the limit
+the batch read three cycles before. The proofs of bv_adm_grp and bv_adm_que
+show the split of one lane for the rooms it is given, but the forwarding into
+those rooms and the second lane are covered by no proof. The guarantee is
+checked in simulation by ``a_formal_enqueue_split`` and
+``a_formal_enqueue_fits`` and by the model comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Assumed by
+     - Discharged by
+   * - contract of the slot totals
+     - ``bv_acct_update``, ``bv_commit_acct``
+     - ``bv_acct_slots``
+   * - contract of the release decision
+     - ``bv_commit_acct``
+     - ``bv_adm_rls``
+   * - batch contract
+     - ``bv_acct_update``
+     - ``bv_commit_acct``, all but the returns term, which ``bv_commit_acct.prove``
+       does not finish, so it is not proven
+   * - contract window of the release decision
+     - ``bv_commit_acct``
+     - ``bv_commit_acct.prove``, which does not finish, so it is not proven
+   * - counter bound of the batch in S3
+     - ``bv_commit_acct``
+     - ``bv_acct_update.next``
+   * - enqueue guarantee, split half
+     - ``bv_commit_acct``
+     - not proven
+   * - enqueue guarantee, charge half
+     - ``bv_acct_update``
+     - not proven
+   * - configuration rule, ingress half
+     - ``bv_acct_update``
+     - an assumption on the environment
+
+The harness of ``bv_acct_update`` keeps a shadow copy of every counter at 12
+bits, which moves by exactly the slots that hit it in every cycle. Each
+property is stated twice, of the current shadows and counters and of the
+values they take at the next edge, and every task proves one property of the
+next state from properties of the current one. A shadow loads its next value
+in every cycle, and the task ``regs`` shows that every counter of bv_acct
+loads the value the harness computes for it, so a property of the next state
+holds of the state one cycle later. The task ``init`` shows every property of
+the first state. A task assumes the properties of the current state it uses,
+and properties of its own cycle only from tasks of a lower rank, so the tasks
+together hold no circle. The counter match is split by counter kind into seven
+tasks. The task ``reach`` covers a full buffer and a batch with all four slots
+effective, to show that the assumptions leave them reachable.
+
+The shadows have no reset and are stated without guards, because the solvers
+substitute an unguarded equality but not one behind a reset mux. Stated the
+other way, as a property of the shadows one cycle after the property of the
+cycle before, even the pool sums (``US`` against the sum of the shared counts)
+did not finish in 100 s, while each next-state task takes 2 to 40 s. Unpacked
+shadow arrays are avoided as well, because Yosys keeps them as memories that
+reach the solver as SMT arrays.
+
+The harness of ``bv_commit_acct`` uses the same next-state form for the S2
+counts of the release lanes and for the batch that S3 takes at the next edge.
+It computes both from the S1 and S2 values and the next values of the
+counters (the ``*_next`` wires of bv_acct), and the task ``fields`` shows by
+plain induction that the S1 and S2 fields stay well formed and that the S1
+registers fetch the counts of their group and queue. Every task but ``fields``
+assumes the counter bound of the current batch, which ``bv_acct_update.next``
+proves from the batch contract of this cycle and the ones before, and uses it
+only for the batch of the next cycle.
+
+The task ``prove`` does not finish. It holds the two properties that need the
+count checks of the release decision: every return of the next batch is at
+most the next count it leaves, and the counts the release decision forwards
+lie in its contract window. Split by counter kind, by lane or into the window
+alone, no part finished in 120 s. With the conservation sums in the same
+harness, before the split, yices ran 30 minutes at depth 2 without an answer,
+and bitwuzla at depth 2, yices at depth 1 and abc pdr were stopped after 5 to
+15 minutes. Conservation and the counter bounds are therefore proven of bv_acct
+for every batch that meets the contract, and bv_commit is proven to drive
+batches that meet all of it but the returns term. That term is checked in
+every simulation by ``a_formal_returns_covered``. A next step would prove that
+the counts the release decision forwards equal the next counts, as a lemma of
+its own, and derive the returns term from it.
 
 Request lanes
 ~~~~~~~~~~~~~
@@ -238,15 +341,18 @@ compiled into every top-level Verilator test build.
        ``a_formal_empty_stays_clear``, ``a_formal_ineligible_leaves``,
        ``a_formal_xoff_update``, ``a_formal_change_pending``,
        ``a_formal_stall_pending``
-   * - ``bv_commit_acct``
+   * - ``bv_acct_update``
      - ``bv_formal_commit_props``, bv_commit
      - ``a_formal_counts_follow``, ``a_formal_counts_bounded``,
        ``a_formal_views_equal``, ``a_formal_in_totals_equal``,
        ``a_formal_out_totals_equal``, ``a_formal_ports_equal``,
-       ``a_formal_pools_equal``, ``a_formal_returns_covered``,
-       ``a_formal_release_rejected_whole``, ``a_formal_drop_charges_nothing``,
-       and for the assumed enqueue guarantee ``a_formal_enqueue_split`` and
-       ``a_formal_enqueue_fits``
+       ``a_formal_pools_equal``, and for the assumed charge half of the
+       enqueue guarantee ``a_formal_enqueue_fits``
+   * - ``bv_commit_acct``
+     - ``bv_formal_commit_props``, bv_commit
+     - ``a_formal_returns_covered``, ``a_formal_release_rejected_whole``,
+       ``a_formal_drop_charges_nothing``, and for the enqueue lanes of the
+       batch split ``a_formal_enqueue_split``
    * - ``bv_top_lanes``
      - ``bv_formal_lane_props``, bv_top, one instance per lane
      - ``a_answer_has_request``, ``a_in_flight_window``,
@@ -254,18 +360,20 @@ compiled into every top-level Verilator test build.
        ``a_ready_held``
 
 The simulation twins keep every request in flight rather than one picked
-request. The helper assertions and the contracts of the leaf and
-decision blocks have no concurrent twin.
+request. The helper assertions, the contracts of the leaf and decision
+blocks, and the release lanes, port fields and reset term of the batch
+contract have no concurrent twin.
 
 Results
 -------
 
-The figures below come from one run of ``taskset -c 0,1 make formal`` on a
-machine whose eight cores were shared with other jobs at a load average near
-28, so the wall times are longer than on two idle cores. Process time is the
-CPU time SymbiYosys reports for the proof's own processes. The run took 721 s
-and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
-400 s of process time together.
+The figures of the first table come from one run of ``taskset -c 0,1 make
+formal`` on a machine whose eight cores were shared with other jobs at a load
+average near 28, so the wall times are longer than on two idle cores. Process
+time is the CPU time SymbiYosys reports for the proof's own processes. That run
+took 721 s, and its passing proofs used 400 s of process time together. It
+predates the present commit-path proofs, whose figures are in the second
+table.
 
 .. list-table::
    :header-rows: 1
@@ -278,10 +386,6 @@ and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
      - PASS
      - 7
      - 10
-   * - ``bv_commit_acct.prove``
-     - time-out
-     - not reported
-     - 600
    * - ``bv_top_lanes.order``
      - PASS
      - 38
@@ -318,12 +422,57 @@ and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
 The largest ``bv_adm_grp`` tasks are ``hdrm4`` and three of the four ``hdrm6``
 tasks, at 53 to 58 s of process time each.
 
+The commit-path figures come from one run of ``make -f formal/formal.mk -j2``
+with the targets ``formal-bv_acct_update.<task>`` and
+``formal-bv_commit_acct.<task>`` of every task below, on the same machine at a
+load average near 20. The passing tasks used 223 s of process time together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Process time (s)
+     - Wall time (s)
+   * - ``bv_acct_update``, 20 tasks and ``reach``
+     - PASS
+     - 178
+     - 219
+   * - ``bv_commit_acct.stage2``
+     - PASS
+     - 31
+     - 54
+   * - ``bv_commit_acct.split``
+     - PASS
+     - 5
+     - 7
+   * - ``bv_commit_acct.verdicts``
+     - PASS
+     - 5
+     - 8
+   * - ``bv_commit_acct.fields``
+     - PASS
+     - 4
+     - 6
+   * - ``bv_commit_acct.prove``
+     - time-out
+     - not reported
+     - 600
+
+The largest ``bv_acct_update`` tasks are the five group and queue counter
+matches, at 23 to 28 s of process time each, and the port match at 13 s. Every
+other task takes 8 s or less.
+
 Known issues
 ------------
 
-- ``bv_commit_acct.prove`` ends in a time-out, so conservation and the absence
-  of underflow in the commit path are not proven. It is listed in
-  ``FORMAL_KNOWN`` of ``formal/formal.mk``, runs in every ``make formal`` and
-  is reported there, and its result does not fail the target.
-- No proof covers bv_adm_enq. The commit-path proof assumes its guarantee.
+- ``bv_commit_acct.prove`` ends in a time-out, so that no return of a batch
+  from bv_commit is larger than the count it leaves is not proven, nor the
+  contract window of the release decision. Conservation and the absence of
+  underflow are proven of bv_acct by ``bv_acct_update`` for batches that meet
+  the batch contract, so in the commit path they rest on that unproven term.
+  The task is listed in ``FORMAL_KNOWN`` of ``formal/formal.mk``, runs in
+  every ``make formal`` and is reported there, and its result does not fail
+  the target.
+- No proof covers bv_adm_enq. The commit-path proofs assume its guarantee.
 - The clock gates are held open, so no proof covers a closed gate.

@@ -1,5 +1,6 @@
 [tasks]
 fields
+regs
 split
 verdicts
 stage2
@@ -15,6 +16,7 @@ smtbmc yices
 [script]
 read_verilog bv_clk_gate_open.v
 fields: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=0
+regs: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=5
 split: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=1
 verdicts: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=2
 stage2: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=3

@@ -43,6 +43,7 @@ module bv_commit_formal (
   localparam C_VERDICTS = 2;
   localparam C_STAGE2 = 3;
   localparam C_OPEN = 4;
+  localparam C_REGS = 5;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
@@ -808,12 +809,113 @@ module bv_commit_formal (
     end
   end
 
+  // the next values above, one cycle later, against the registers of bv_commit
+  reg [1:0] held_enq_eff = 2'b00;
+  reg [1:0] held_rel_eff = 2'b00;
+  reg [1:0] held_vrd_valid = 2'b00;
+  reg [1:0] held_rel_valid = 2'b00;
+  reg [1:0] held_rel_valid_s2 = 2'b00;
+  reg [2*GIDX_W-1:0] held_enq_grp;
+  reg [2*QIDX_W-1:0] held_enq_que;
+  reg [2*PIDX_W-1:0] held_enq_in;
+  reg [2*PIDX_W-1:0] held_enq_out;
+  reg [2*LEN_W-1:0] held_enq_len;
+  reg [5*2*LEN_W-1:0] held_enq_parts;
+  reg [2*REASON_W-1:0] held_reason;
+  reg [2*GIDX_W-1:0] held_rel_grp;
+  reg [2*QIDX_W-1:0] held_rel_que;
+  reg [2*PIDX_W-1:0] held_rel_in;
+  reg [2*PIDX_W-1:0] held_rel_out;
+  reg [2*LEN_W-1:0] held_rel_len;
+  reg [5*2*LEN_W-1:0] held_rel_parts;
+  reg [2*RERR_W-1:0] held_error;
+  reg [5*2*ROOM_W-1:0] held_counts;
+  reg [7:0] held_grp_match;
+  reg [7:0] held_que_match;
+  reg held_same_grp;
+  reg held_same_que;
+  reg [PART_W-1:0] held_len_pair;
+
+  always @(posedge clk) begin
+    held_enq_eff <= enq_eff_next;
+    held_rel_eff <= rel_eff_next;
+    held_vrd_valid <= vrd_valid_next;
+    held_rel_valid <= rel_valid_next;
+    held_rel_valid_s2 <= rst_n ? rel_valid_s1 : 2'b00;
+    held_enq_grp <= enq_grp_next;
+    held_enq_que <= enq_que_next;
+    held_enq_in <= enq_in_next;
+    held_enq_out <= enq_out_next;
+    held_enq_len <= enq_len_next;
+    held_enq_parts <= {enq_gr_next, enq_gs_next, enq_gh_next, enq_qr_next, enq_qs_next};
+    held_reason <= reason_next;
+    held_rel_grp <= rel_grp_next;
+    held_rel_que <= rel_que_next;
+    held_rel_in <= rel_in_next;
+    held_rel_out <= rel_out_next;
+    held_rel_len <= rel_len_next;
+    held_rel_parts <= {rel_gr_next, rel_gs_next, rel_gh_next, rel_qr_next, rel_qs_next};
+    held_error <= error_next;
+    held_counts <= {
+      u_commit.u_adm.u_operands.rel_cnt_gt_s1,
+      u_commit.u_adm.u_operands.rel_cnt_gh_s1,
+      u_commit.u_adm.u_operands.rel_cnt_gs_s1,
+      u_commit.u_adm.u_operands.rel_cnt_qt_s1,
+      u_commit.u_adm.u_operands.rel_cnt_qs_s1
+    };
+    held_grp_match <= u_commit.u_adm.u_operands.rel_grp_match_s1;
+    held_que_match <= u_commit.u_adm.u_operands.rel_que_match_s1;
+    held_same_grp <= u_commit.u_adm.u_operands.rel_same_grp_s1;
+    held_same_que <= u_commit.u_adm.u_operands.rel_same_que_s1;
+    held_len_pair <= u_commit.u_adm.u_operands.rel_len_pair_s1;
+  end
+
+  reg regs_follow;
+
+  always @(*) begin
+    regs_follow = enq_eff == held_enq_eff && rel_eff == held_rel_eff &&
+        u_commit.adm_vrd_valid_s3 == held_vrd_valid && u_commit.adm_rel_valid_s3 == held_rel_valid &&
+        rel_valid_s2 == held_rel_valid_s2;
+    if (started) begin
+      regs_follow = regs_follow && enq_grp == held_enq_grp && enq_que == held_enq_que &&
+          enq_in_port == held_enq_in && enq_out_port == held_enq_out && enq_len == held_enq_len &&
+          {enq_gr, enq_gs, enq_gh, enq_qr, enq_qs} == held_enq_parts &&
+          u_commit.adm_vrd_reason_s3 == held_reason && rel_grp == held_rel_grp &&
+          rel_que == held_rel_que && rel_in_port == held_rel_in && rel_out_port == held_rel_out &&
+          rel_len == held_rel_len && {rel_gr, rel_gs, rel_gh, rel_qr, rel_qs} == held_rel_parts &&
+          u_commit.adm_rel_error_s3 == held_error;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rel_valid_s2[lane]) begin
+          regs_follow = regs_follow &&
+              {rel_cnt_gt_s2[ROOM_W*lane+:ROOM_W], rel_cnt_gh_s2[ROOM_W*lane+:ROOM_W],
+              rel_cnt_gs_s2[ROOM_W*lane+:ROOM_W], rel_cnt_qt_s2[ROOM_W*lane+:ROOM_W],
+              rel_cnt_qs_s2[ROOM_W*lane+:ROOM_W]} == {held_counts[4*2*ROOM_W+ROOM_W*lane+:ROOM_W],
+              held_counts[3*2*ROOM_W+ROOM_W*lane+:ROOM_W], held_counts[2*2*ROOM_W+ROOM_W*lane+:ROOM_W],
+              held_counts[2*ROOM_W+ROOM_W*lane+:ROOM_W], held_counts[ROOM_W*lane+:ROOM_W]} &&
+              rel_grp_match_s2[4*lane+:4] == held_grp_match[4*lane+:4] &&
+              rel_que_match_s2[4*lane+:4] == held_que_match[4*lane+:4];
+        end
+      end
+      if (rel_valid_s2 == 2'b11) begin
+        regs_follow = regs_follow && rel_same_grp_s2 == held_same_grp &&
+            rel_same_que_s2 == held_same_que && rel_len_pair_s2 == held_len_pair;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (CHECK == C_REGS) begin
+      assert (regs_follow);
+    end
+  end
+
   // The counters and the S2 and S3 registers load the values above, so a property proven of
   // them holds of the registers one cycle later. Field and fetch invariants carry over by
   // themselves and are proven by plain induction. The contract window of the release
   // decision and the returns of the next batch do not finish yet and share one task.
   always @(*) begin
-    if (CHECK == C_FIELDS) begin
+    if (CHECK == C_REGS) begin
+    end else if (CHECK == C_FIELDS) begin
       assert (reset_empty);
       assert (stage1_consistent);
       assert (stage2_fields);

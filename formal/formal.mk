@@ -20,7 +20,8 @@ FORMAL_PROOFS := \
 	bv_acct_slots \
 	bv_commit_acct.verdicts \
 	bv_commit_acct.split \
-	bv_commit_acct.fields
+	bv_commit_acct.fields \
+	bv_commit_acct.regs
 
 # proofs that do not finish yet, each listed with its reason in the README's
 # known issues; they run and report, and their result does not fail the target
