@@ -117,10 +117,11 @@ Proofs
        counter and an enqueue that is not admitted charges nothing
        (``verdicts``), the S2 counts of the release lanes are the counts of
        the counters (``stage2``), and the S1 and S2 fields are well formed and
-       the S1 counts fetched right (``fields``). That no return is larger than
+       the S1 counts fetched right (``fields``), and the S2 and S3 registers
+       load their next values (``regs``). That no return is larger than
        the count it leaves, and the contract window of the release decision,
        are the task ``prove``, which does not finish (see below).
-     - smtbmc yices, k-induction, depth 1, 5 tasks
+     - smtbmc yices, k-induction, depth 1, 6 tasks
    * - ``bv_top_lanes.order``
      - bv_top. Every accepted enqueue gets exactly one verdict and every
        accepted release exactly one response, in acceptance order per lane. A
@@ -276,10 +277,11 @@ reach the solver as SMT arrays.
 The harness of ``bv_commit_acct`` uses the same next-state form for the S2
 counts of the release lanes and for the batch that S3 takes at the next edge.
 It computes both from the S1 and S2 values and the next values of the
-counters (the ``*_next`` wires of bv_acct), and the task ``fields`` shows by
-plain induction that the S1 and S2 fields stay well formed and that the S1
+counters (the ``*_next`` wires of bv_acct). The task ``regs`` shows that the
+S2 and S3 registers load these values, as ``bv_acct_update.regs`` does for the
+counters. The task ``fields`` shows by plain induction that the S1 and S2 fields stay well formed and that the S1
 registers fetch the counts of their group and queue. Every task but ``fields``
-assumes the counter bound of the current batch, which ``bv_acct_update.next``
+and ``regs`` assumes the counter bound of the current batch, which ``bv_acct_update.next``
 proves from the batch contract of this cycle and the ones before, and uses it
 only for the batch of the next cycle.
 
@@ -425,7 +427,8 @@ tasks, at 53 to 58 s of process time each.
 The commit-path figures come from one run of ``make -f formal/formal.mk -j2``
 with the targets ``formal-bv_acct_update.<task>`` and
 ``formal-bv_commit_acct.<task>`` of every task below, on the same machine at a
-load average near 20. The passing tasks used 223 s of process time together.
+load average near 20, except ``bv_commit_acct.regs``, which ran alone after
+it. The passing tasks used 228 s of process time together.
 
 .. list-table::
    :header-rows: 1
@@ -454,6 +457,10 @@ load average near 20. The passing tasks used 223 s of process time together.
      - PASS
      - 4
      - 6
+   * - ``bv_commit_acct.regs``
+     - PASS
+     - 5
+     - 7
    * - ``bv_commit_acct.prove``
      - time-out
      - not reported
