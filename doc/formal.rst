@@ -427,8 +427,9 @@ tasks, at 53 to 58 s of process time each.
 The commit-path figures come from one run of ``make -f formal/formal.mk -j2``
 with the targets ``formal-bv_acct_update.<task>`` and
 ``formal-bv_commit_acct.<task>`` of every task below, on the same machine at a
-load average near 20, except ``bv_commit_acct.regs``, which ran alone after
-it. The passing tasks used 228 s of process time together.
+load average near 20. The passing ``bv_commit_acct`` tasks were run again on
+the final harness, one at a time, and their figures are from that run. The
+passing tasks used 219 s of process time together.
 
 .. list-table::
    :header-rows: 1
@@ -443,20 +444,20 @@ it. The passing tasks used 228 s of process time together.
      - 219
    * - ``bv_commit_acct.stage2``
      - PASS
-     - 31
-     - 54
+     - 24
+     - 29
    * - ``bv_commit_acct.split``
-     - PASS
-     - 5
-     - 7
-   * - ``bv_commit_acct.verdicts``
-     - PASS
-     - 5
-     - 8
-   * - ``bv_commit_acct.fields``
      - PASS
      - 4
      - 6
+   * - ``bv_commit_acct.verdicts``
+     - PASS
+     - 4
+     - 6
+   * - ``bv_commit_acct.fields``
+     - PASS
+     - 4
+     - 5
    * - ``bv_commit_acct.regs``
      - PASS
      - 5
