@@ -2,15 +2,19 @@
 GRP_TASKS := term0 term1 term3 term4 term5 term6 hdrm0 hdrm1 hdrm2 hdrm3 hdrm4 hdrm5 \
 	hdrm6_0 hdrm6_1 hdrm6_2 hdrm6_3 hdrm7
 GATE_TASKS := commit csr lanes ecn stat
+ACCT_TASKS := match_qs match_gs match_qr match_gr match_gh match_ports next match_pools \
+	views route limited rule bounded total ports in_totals out_totals pools regs init reach
 
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
 	bv_commit_acct.prove \
 	bv_adm_enq.lane1 \
+	bv_commit_acct.stage2 \
 	bv_top_lanes.order \
 	bv_top_lanes.ready \
 	$(addprefix bv_gate_hold.,$(GATE_TASKS)) \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
+	$(addprefix bv_acct_update.,$(ACCT_TASKS)) \
 	bv_adm_rls \
 	bv_adm_enq.fits \
 	bv_adm_enq.split \
@@ -21,7 +25,11 @@ FORMAL_PROOFS := \
 	bv_adm_fwd \
 	bv_adm_que \
 	bv_adm_ret \
-	bv_acct_slots
+	bv_acct_slots \
+	bv_commit_acct.verdicts \
+	bv_commit_acct.split \
+	bv_commit_acct.fields \
+	bv_commit_acct.regs
 
 # proofs that do not finish yet, each listed with its reason in the README's
 # known issues; they run and report, and their result does not fail the target
