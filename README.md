@@ -111,11 +111,14 @@ by the make target named beside it.
 Each line is a failing check, a missed target or a part not yet built, with
 its reason.
 
-- The commit-path proof of conservation and no underflow
-  (`bv_commit_acct.prove`) does not finish within its 600 s limit, nor in
-  longer runs with other engines and depths. It runs in every `make formal`
-  and is reported there as a listed known issue. Both properties are checked in
-  simulation only, by the bound checkers in every test.
+- Conservation and the counter bounds are proven of bv_acct
+  (`bv_acct_update`, unbounded) for every batch that meets its batch contract,
+  and bv_commit is proven to drive such batches except for one term: that no
+  return of a batch is larger than the count it leaves, with the input window
+  of the release decision. That task (`bv_commit_acct.prove`) does not finish
+  within its 600 s limit. It runs in every `make formal` and is reported there
+  as a listed known issue, and the term is checked in simulation by
+  `a_formal_returns_covered` in every test.
 - The enqueue decision (`bv_adm_enq`) is proven to split every admitted
   packet exactly and to charge no more than the rooms it is given, on both
   lanes and with the first lane forwarded into the second. That those rooms
