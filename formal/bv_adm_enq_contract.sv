@@ -194,13 +194,14 @@ module bv_adm_enq_contract #(
   reg [VAL_W-1:0] lane_qr[0:1];
 
   always @(*) begin
-    // an admitted request is live and answered ADMIT, and its parts fill both views
+    // an admitted request is live and answered ADMIT, and its parts fill both views,
+    // summed two bits wider so that three parts cannot wrap
     term_holds[0] = 1'b1;
     for (int lane = 0; lane < 2; lane++) begin
       term_holds[0] = term_holds[0] && (!enq_admit_s2[lane] || (enq_live_s2[lane] &&
           enq_reason_s2[REASON_W*lane+:REASON_W] == RSN_ADMIT &&
-          {1'b0, enq_gr_s2[LEN_W*lane+:LEN_W]} + {1'b0, enq_gs_s2[LEN_W*lane+:LEN_W]} +
-          {1'b0, enq_gh_s2[LEN_W*lane+:LEN_W]} == {1'b0, enq_len_s2[LEN_W*lane+:LEN_W]} &&
+          {2'b0, enq_gr_s2[LEN_W*lane+:LEN_W]} + {2'b0, enq_gs_s2[LEN_W*lane+:LEN_W]} +
+          {2'b0, enq_gh_s2[LEN_W*lane+:LEN_W]} == {2'b0, enq_len_s2[LEN_W*lane+:LEN_W]} &&
           {1'b0, enq_qr_s2[LEN_W*lane+:LEN_W]} + {1'b0, enq_qs_s2[LEN_W*lane+:LEN_W]} ==
           {1'b0, enq_len_s2[LEN_W*lane+:LEN_W]}));
     end
