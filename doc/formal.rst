@@ -466,7 +466,8 @@ task. A fifth task proves a lemma the others assume.
    * - ``split``
      - An admitted lane is live and answered ``ADMIT``, its ``GR``, ``GS`` and
        ``GH`` parts add up to its length, and so do its ``QR`` and ``QS``
-       parts.
+       parts. The sums are taken two bits wider than a length, so they cannot
+       wrap.
    * - ``fits``
      - The admitted charges fit the rooms forwarded past the batch in S3 (the
        S2 room plus the returns and less the charges of the lanes of that batch
