@@ -1,0 +1,432 @@
+import cocotb
+import pytest
+
+from tb import runner, scenarios
+from tb.env import ApbDriver, Transaction, reader
+from tb.mac import MacEnv
+from tb.regmap import D, RC, RO, RW, W1C, WO
+from tb.scenarios import base_config
+from test_top_apb import unlisted
+
+FULL = 0xFFFFFFFF
+
+
+class Access(Transaction):
+    """An APB access with the idle cycles before its setup phase and its own pprot."""
+
+    __slots__ = ("idle", "pprot")
+
+    def __init__(self, write, address, data=0, strb=0xF, idle=0, pprot=None):
+        super().__init__(write, address, data, strb)
+        self.idle = idle
+        self.pprot = pprot
+
+
+class ProtocolApb(ApbDriver):
+    """APB4 master with set idle gaps, back-to-back transfers with psel held, and noise while psel is low."""
+
+    def __init__(self, env):
+        super().__init__(env)
+        self.waited = 0
+        self.noise = False
+        self.last = None
+        self.setups = 0
+        self.back_to_back = 0
+        self.waits = 0
+
+    def drive(self, rng, edge):
+        if self.state == self.IDLE:
+            txn = self.queue[0] if self.queue else None
+            if txn is not None and self.waited >= getattr(txn, "idle", 0):
+                self.queue.popleft()
+                if self.busy and self.psel.value == 1:
+                    self.back_to_back += 1
+                self.waited = 0
+                self.current = txn
+                txn.start_edge = edge + 1
+                pprot = getattr(txn, "pprot", None)
+                self.psel.value = 1
+                self.penable.value = 0
+                self.pwrite.value = int(txn.write)
+                self.paddr.value = txn.address
+                self.pwdata.value = txn.data if txn.write else rng.getrandbits(32)
+                self.pstrb.value = txn.strb if txn.write else 0
+                self.pprot.value = rng.randrange(8) if pprot is None else pprot
+                self.state = self.SETUP
+                self.busy = True
+                self.setups += 1
+                return
+            if txn is not None:
+                self.waited += 1
+            if self.busy or self.noise:
+                self.psel.value = 0
+                self.penable.value = 0
+                self.busy = False
+                if self.noise:
+                    # every other signal is free while psel is low
+                    self.paddr.value = rng.getrandbits(16)
+                    self.pwrite.value = rng.getrandbits(1)
+                    self.pwdata.value = rng.getrandbits(32)
+                    self.pstrb.value = rng.getrandbits(4)
+                    self.pprot.value = rng.getrandbits(3)
+            return
+        self.busy = True
+        if self.state == self.SETUP:
+            self.penable.value = 1
+            self.state = self.ACCESS
+        else:
+            self.waits += 1
+
+    def retire(self, edge):
+        txn = super().retire(edge)
+        self.last = txn
+        return txn
+
+
+class StrictEnv(MacEnv):
+    """irq in every cycle, IRQ_STATUS reads exactly, and the quiet outputs between reset release and ready."""
+
+    def __init__(self, dut, seed=None, delay=0):
+        super().__init__(dut, seed, delay)
+        self.apb = ProtocolApb(self)
+        self.read_pslverr = reader(dut.pslverr)
+        self.irq_high = 0
+        self.irq_checked = 0
+        self.status_reads = 0
+
+    def access(self, write, address, data=0, strb=0xF, idle=0, pprot=None):
+        txn = Access(write, address, data, strb, idle, pprot)
+        self.apb.queue.append(txn)
+        return txn
+
+    def _retire(self, edge):
+        super()._retire(edge)
+        txn = self.apb.last
+        self.apb.last = None
+        if txn is None or txn.write or txn.pslverr or txn.address != D["REG_IRQ_STATUS"]:
+            return
+        self.status_reads += 1
+        if txn.model is not None and txn.data != txn.model[0]:
+            self.sb.error("IRQ_STATUS read completing at edge %d: expected %#x, seen %#x"
+                          % (edge, txn.model[0], txn.data))
+
+    def _sample(self):
+        super()._sample()
+        edge = self.edge
+        irq = self.read_irq()
+        want = 0 if self.rst_driven == 0 else self.model.irq()
+        self.irq_checked += 1
+        self.irq_high += irq
+        if irq != want:
+            self.sb.error("irq in cycle %d: expected %d, seen %d%s" % (
+                edge, want, irq, " (reset low)" if self.rst_driven == 0 else ""))
+        if self.rst_driven and self.in_reset:
+            readies = [lane.ready_now for lane in self.enq + self.rel]
+            pready = self.read_pready()
+            if any(readies) or pready:
+                self.sb.error("cycle %d, after reset release and before the engine is ready: readies %s, pready %d"
+                              % (edge, readies, pready))
+
+
+async def run(dut, scenario, seed=None, **options):
+    env = StrictEnv(dut, seed)
+    await env.start()
+    await scenario(env, **options)
+    env.finish()
+    return env
+
+
+async def accesses_done(env, txns, label):
+    if txns:
+        await env.until(lambda: all(txn.done for txn in txns), 40 * len(txns) + 200, label)
+
+
+def pick_idle(rng):
+    return rng.choice((0, 0, 0, 1, 2, 5))
+
+
+# apb protocol
+
+def config_for_apb(env):
+    config = base_config(env)
+    config.shared = env.cells // 2
+    config.gprof[1].update(reserve=64)
+    config.qprof[1].update(reserve=64, ecn=1)
+    config.curves[0] = dict(k=[8, 16, 32, 64, 128], p=[0x1000, 0x4000, 0x8000, 0xC000], slope=[0x21] * 4)
+    for port in range(env.ports):
+        config.gsel[port][0] = 1
+        config.qsel[port][0] = 1
+    assert config.obeys_rule()
+    return config
+
+
+def error_addresses(env, rng):
+    regs = env.regs
+    rows = unlisted(env) + regs.out_of_build() + [0xFFFF, 0xFFFE, 0x8001, 0x0002]
+    registers = [address for address, _, _ in regs.all_registers()]
+    for _ in range(24):
+        rows.append(rng.choice(registers) + rng.randrange(1, 4))
+    return rows
+
+
+def random_accesses(env, count, pprots):
+    """Reads of every kind, writes to read-only and unlisted addresses, and shadow writes that are put back."""
+    rng = env.rng
+    regs = env.regs
+    rows = regs.all_registers()
+    errors = error_addresses(env, rng)
+    plan = []
+    for index in range(count):
+        draw = rng.random()
+        idle = pick_idle(rng)
+        pprot = pprots[index % len(pprots)]
+        if draw < 0.35:
+            address, _, _ = rng.choice(rows)
+            plan.append((False, address, 0, 0, idle, pprot))
+        elif draw < 0.5:
+            address = rng.choice(errors)
+            write = rng.random() < 0.5
+            plan.append((write, address, rng.getrandbits(32), rng.randrange(16), idle, pprot))
+        elif draw < 0.65:
+            read_only = [row for row in rows if row[2] in (RO, RC)]
+            address, _, _ = rng.choice(read_only)
+            plan.append((True, address, rng.getrandbits(32), rng.randrange(16), idle, pprot))
+        elif draw < 0.8:
+            address, _, _ = rng.choice([row for row in rows if row[2] == RW and row[0] >= D["REG_SHARED_POOL_SIZE"]])
+            plan.append((True, address, rng.getrandbits(32), rng.randrange(16), idle, pprot))
+            plan.append((False, address, 0, 0, pick_idle(rng), rng.randrange(8)))
+            plan.append((True, address, env.written[address], 0xF, pick_idle(rng), rng.randrange(8)))
+        elif draw < 0.9:
+            address = rng.choice((D["REG_CTRL"], D["REG_IRQ_ENABLE"], D["REG_IRQ_STATUS"], D["REG_ID"],
+                                  D["REG_BUILD"]))
+            plan.append((True, address, rng.getrandbits(32), rng.randrange(16), idle, pprot))
+            plan.append((False, address, 0, 0, pick_idle(rng), rng.randrange(8)))
+        else:
+            # the shadow set equals the active one here, so a commit changes nothing
+            plan.append((True, D["REG_COMMIT"], rng.getrandbits(32), rng.randrange(16), idle, pprot))
+    return plan
+
+
+async def commit_strobes(env):
+    """COMMIT follows pstrb: only a write with byte lane 0 and bit 0 set copies the shadow set."""
+    config = env.config
+    shared = D["REG_SHARED_POOL_SIZE"]
+    seen = {}
+    for strobe in range(16):
+        for data in (1, 0xFFFFFF01, 0xFFFFFFFE):
+            txns = [env.access(True, shared, 0, 0xF, idle=strobe & 1, pprot=strobe & 7),
+                    env.access(True, D["REG_COMMIT"], data, strobe, idle=0, pprot=(strobe + 3) & 7)]
+            await accesses_done(env, txns, "a commit with strobe %#x" % strobe)
+            probe = await env.send(0, 1, 0, 1, 1)
+            committed = probe.expected is not None and probe.expected.admit == 0
+            want = bool(strobe & 1 and data & 1)
+            env.check(committed == want, "model: COMMIT data %#x strobe %#x %s the shadow set"
+                      % (data, strobe, "copied" if committed else "did not copy"))
+            seen[(strobe, data)] = committed
+            txns = [env.access(True, shared, config.shared, 0xF, idle=0),
+                    env.access(True, D["REG_COMMIT"], 1, 0xF, idle=0)]
+            await accesses_done(env, txns, "the pool size put back")
+            if probe.admitted:
+                await env.done(env.release(probe))
+    return seen
+
+
+async def status_strobes(env):
+    """W1C and IRQ_ENABLE follow pstrb, and irq follows both in every cycle."""
+    status = D["REG_IRQ_STATUS"]
+    enable = D["REG_IRQ_ENABLE"]
+    for strobe in range(16):
+        malformed = env.enqueue(0, 0, 0, 0, 0)
+        await env.done(malformed)
+        await env.cycles(6)
+        txns = [env.access(True, enable, env.rng.getrandbits(32), strobe, idle=0, pprot=strobe & 7),
+                env.access(False, status, idle=0),
+                env.access(True, status, FULL, strobe, idle=strobe % 3),
+                env.access(False, status, idle=0),
+                env.access(False, enable, idle=1),
+                env.access(True, enable, 0x7, 0xF, idle=0),
+                env.access(True, status, FULL, 0xF, idle=0)]
+        await accesses_done(env, txns, "IRQ_STATUS strobe %#x" % strobe)
+
+
+async def apb_protocol(env, count=900):
+    rng = env.rng
+    config = config_for_apb(env)
+    await env.apply(config)
+    env.set_ready(vrd=1.0, rsp=1.0)
+
+    # directed strobes with the engine idle
+    await commit_strobes(env)
+    await status_strobes(env)
+
+    # random accesses of every kind under traffic, with noise on the bus while psel is low
+    env.traffic.keep_spare()
+    env.traffic.malformed = 0.02
+    env.count_errors = 0.01
+    env.set_ready(vrd=0.7, rsp=0.7)
+    env.set_traffic(enq=0.6, rel=0.6)
+    env.apb.noise = True
+    pprots = list(range(8))
+    txns = []
+    for write, address, data, strobe, idle, pprot in random_accesses(env, count, pprots):
+        txns.append(env.access(write, address, data, strobe, idle, pprot))
+    await accesses_done(env, txns, "random accesses")
+
+    # back-to-back bursts with psel held, statistics reads among them for wait states
+    statistics = [address for address, _, _ in env.regs.statistics()]
+    live = [address for address, _, _ in env.regs.live_counters()]
+    for burst in range(20):
+        txns = []
+        for _ in range(rng.randrange(4, 16)):
+            draw = rng.random()
+            if draw < 0.4:
+                address = rng.choice(statistics)
+            elif draw < 0.7:
+                address = rng.choice(live)
+            else:
+                address = rng.choice((D["REG_IRQ_STATUS"], D["REG_ID"], D["REG_SHARED_POOL_SIZE"], 0x0024))
+            txns.append(env.access(False, address, idle=0, pprot=rng.randrange(8)))
+            if rng.random() < 0.2:
+                txns.append(env.access(True, rng.choice(statistics), FULL, rng.randrange(16), idle=0))
+        await accesses_done(env, txns, "burst %d" % burst)
+    env.apb.noise = False
+    summary = "apb protocol: %d accesses, %d back to back with psel held, %d wait cycles, %d IRQ_STATUS reads" % (
+        env.apb.setups, env.apb.back_to_back, env.apb.waits, env.status_reads)
+    env.log.info(summary)
+    print(summary)
+    env.check(env.apb.back_to_back > 200, "only %d back-to-back accesses" % env.apb.back_to_back)
+    env.check(env.apb.waits > 0, "no access took a wait state")
+    await scenarios.finish_random(env)
+
+
+# interrupts
+
+SOURCES = ("hdrm_ovf", "rel_err", "malformed")
+
+
+def config_for_irq(env):
+    config = base_config(env)
+    # a group threshold of one cell and no headroom, so a lossless packet of 2 or more cells is DROP_HDRM
+    config.shared = 16
+    config.hdrm = 0
+    config.gprof[1].update(lossless=1, alpha=0, hdrm_limit=0)
+    config.gsel[0][1] = 1
+    assert config.obeys_rule()
+    return config
+
+
+class TimedAccess:
+    """Submits an access a set number of edges after a request is accepted."""
+
+    def __init__(self, env):
+        self.env = env
+        self.plans = []
+        env.retire_hooks.append(self.retire)
+
+    def arm(self, ticket, offset, txn_args):
+        entry = [ticket, offset, txn_args, None]
+        self.plans.append(entry)
+        return entry
+
+    def retire(self, edge):
+        for entry in self.plans:
+            ticket, offset, args, txn = entry
+            if txn is None and ticket.accept_edge is not None and edge == ticket.accept_edge + offset:
+                entry[3] = self.env.access(*args)
+        self.plans = [entry for entry in self.plans if entry[3] is None]
+
+
+def error_request(env, source, lane):
+    if source == "hdrm_ovf":
+        return env.enqueue(0, 1, 0, 2, env.rng.randrange(2, 64), lane=lane)
+    if source == "malformed":
+        if env.rng.random() < 0.5:
+            return env.enqueue(0, env.rng.randrange(4), 0, 0, 0, lane=lane)
+        return env.release_fields(0, 0, 0, 0, 0, lane=lane)
+    return env.release_fields(0, 3, 0, 3, env.rng.randrange(1, 64), lane=lane)
+
+
+async def irq_sources(env):
+    rng = env.rng
+    config = config_for_irq(env)
+    await env.apply(config)
+    env.set_ready(vrd=1.0, rsp=1.0)
+    status = D["REG_IRQ_STATUS"]
+    enable = D["REG_IRQ_ENABLE"]
+    timer = TimedAccess(env)
+    races = {source: 0 for source in SOURCES}
+    raced_with_set = {source: 0 for source in SOURCES}
+
+    for round_index in range(6):
+        for source in SOURCES:
+            bit = 1 << D["IRQ_%s_BIT" % source.upper()]
+            for offset in range(0, 9):
+                # the enable changes now and then while a bit is set
+                if rng.random() < 0.5:
+                    env.access(True, enable, rng.randrange(8), rng.choice((0xF, 0x1, 0xE)), idle=rng.randrange(3))
+                ticket = error_request(env, source, rng.randrange(2))
+                clear = bit | (rng.randrange(8) if rng.random() < 0.3 else 0)
+                entry = timer.arm(ticket, offset, (True, status, clear, 0xF, 0, rng.randrange(8)))
+                await env.done(ticket)
+                expected = ticket.expected
+                if ticket.kind == "enq":
+                    want = D["RSN_MALFORMED"] if source == "malformed" else D["RSN_DROP_HDRM"]
+                    scenarios.expect_outcome(env, ticket, reason=want, label="irq source %s" % source)
+                else:
+                    want = D["RERR_MALFORMED"] if source == "malformed" else D["RERR_COUNT"]
+                    scenarios.expect_outcome(env, ticket, error=want, label="irq source %s" % source)
+                await env.until(lambda: entry[3] is not None and entry[3].done, 60, "the timed W1C write")
+                write = entry[3]
+                if expected is not None and write.edge == ticket.accept_edge + 4:
+                    races[source] += 1
+                    if round_index % 2:
+                        raced_with_set[source] += 1
+                txns = [env.access(False, status, idle=rng.randrange(2)),
+                        env.access(False, enable, idle=0)]
+                if round_index % 2 == 0:
+                    txns.append(env.access(True, status, FULL, 0xF, idle=rng.randrange(3)))
+                await accesses_done(env, txns, "status read")
+                await env.cycles(rng.randrange(0, 4))
+
+    # events on every source at once, with the enable walked through every value
+    for value in range(8):
+        txns = [env.access(True, enable, value, 0xF, idle=0)]
+        tickets = [error_request(env, source, lane) for lane, source in enumerate(("hdrm_ovf", "rel_err"))]
+        tickets.append(error_request(env, "malformed", 0))
+        await env.done(tickets)
+        await env.cycles(8)
+        txns.append(env.access(False, status, idle=0))
+        txns.append(env.access(True, status, rng.randrange(8), 0xF, idle=rng.randrange(4)))
+        txns.append(env.access(False, status, idle=0))
+        await accesses_done(env, txns, "enable walk")
+
+    summary = "irq: W1C races at n + 4 per source %s, %d of them with the bit already set, %d cycles checked, " \
+              "irq high in %d, %d IRQ_STATUS reads" % (races, sum(raced_with_set.values()), env.irq_checked,
+                                                      env.irq_high, env.status_reads)
+    env.log.info(summary)
+    print(summary)
+    for source in SOURCES:
+        env.check(races[source] >= 3, "only %d W1C writes of %s met its event" % (races[source], source))
+    env.check(env.irq_high > 100, "irq high in only %d cycles" % env.irq_high)
+    await env.drain()
+    await scenarios.quiesce(env)
+
+
+@cocotb.test()
+async def apb_protocol_test(dut):
+    await run(dut, apb_protocol)
+
+
+@cocotb.test()
+async def irq_sources_test(dut):
+    await run(dut, irq_sources)
+
+
+@pytest.mark.parametrize("build, seed", [("min", 2101), ("default", 2102)])
+def test_apb_protocol(build, seed):
+    runner.run(build, "test_top_apb_protocol", "apb_protocol_test", seed)
+
+
+@pytest.mark.parametrize("build, seed", [("min", 2111)])
+def test_irq_sources(build, seed):
+    runner.run(build, "test_top_apb_protocol", "irq_sources_test", seed)
