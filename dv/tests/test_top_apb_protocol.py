@@ -166,6 +166,9 @@ def error_addresses(env, rng):
     registers = [address for address, _, _ in regs.all_registers()]
     for _ in range(24):
         rows.append(rng.choice(registers) + rng.randrange(1, 4))
+    # a register address with one more address bit set, which may alias it in a short decode
+    for _ in range(48):
+        rows.append(rng.choice(registers) | (1 << rng.randrange(2, 16)))
     return rows
 
 

@@ -191,6 +191,26 @@ async def reset_phases(env):
     env.set_traffic(enq=0.0, rel=0.0)
     await scenarios.release_all(env, [lane0, lane1])
 
+    # accesses whose setup phase falls at each edge from the release to just after the engine is ready
+    for offset in range(0, env.regs.num_stat + 14, 3):
+        count = driver.plan(env.edge + 1, 2)
+        await driver.released(count, 20)
+        release = env.release_edge
+        await env.until(lambda: env.edge >= release + offset, offset + 2, "the access offset")
+        address = (D["REG_SHARED_POOL_SIZE"], D["REG_IRQ_ENABLE"], D["REG_ID"], D["REG_MALFORMED_COUNT"],
+                   env.regs.gcnt(0, 1, "SHARED_USE"), 0x0024)[offset % 6]
+        write = env.access(True, D["REG_IRQ_ENABLE"], 0x5, 0xF, idle=0) if offset % 2 else None
+        read = env.access(False, address, idle=0)
+        await env.wait_ready()
+        ready = env.ready_edge
+        await env.until(lambda: read.done, 60, "an access started after the release")
+        first = max(ready, read.start_edge)
+        env.check(read.edge - first <= 9 + (2 if write is not None else 0),
+                  "access %#06x set up at edge %d completed at edge %d, ready in cycle %d"
+                  % (address, read.start_edge, read.edge, ready))
+        results.append(("after release", offset, read.start_edge - release, read.edge - ready))
+    env.access(True, D["REG_IRQ_ENABLE"], 0, 0xF)
+
     env.log.info("reset phases: %s", results)
     print("reset phases:", results)
     await after_reset(env, config, "end")
