@@ -574,6 +574,58 @@ ready on every output.
        and a change at an edge where an XOFF state changes.
        ``BV_CG_TOGGLE_CYCLES`` overrides the length of the run.
      - clock gating, ``CG_FORCE`` changed under traffic
+   * - ``test_apb_protocol``
+     - default, min
+     - an APB4 master with 0 to 5 idle cycles before each setup phase, psel
+       held high between back-to-back transfers and random values on every
+       other bus signal while psel is low, every ``pprot`` value, and every
+       ``pstrb`` value on ``COMMIT``, ``IRQ_ENABLE``, ``IRQ_STATUS`` and the
+       shadowed registers. Reads of every register kind, writes to read-only,
+       read-to-clear and live counter registers, misaligned addresses,
+       entries outside the build and register addresses with one more address
+       bit set, under traffic, with statistics reads in the bursts for wait
+       states. ``pslverr``, read data and statistics totals are compared with
+       the model, ``IRQ_STATUS`` reads and ``irq`` in every cycle exactly.
+     - APB4 protocol, register decode
+   * - ``test_irq_sources``
+     - min
+     - each of the three interrupt sources raised by its own request, with a
+       W1C write of its bit set up 0 to 8 edges after the request so that
+       some completions meet the event at edge ``n + 4``, with the bit clear
+       and already set, ``IRQ_ENABLE`` changed with byte strobes while bits
+       are set, and all three sources at once under every enable value.
+       ``irq`` is compared with the model in every cycle, and the run needs at
+       least 3 W1C writes that meet their event per source.
+     - interrupts, W1C race
+   * - ``test_reset_phases``
+     - min
+     - reset asserted for 1, 2 and 5 cycles in full traffic, in XOFF, at each
+       of 5 edges around a ``COMMIT`` and a statistics read held by the
+       master, three times before the engine is ready, and with accesses set
+       up at every third edge from the release to past ready. Requests ready,
+       output valids, ``pfc_valid``, ``pready`` and ``irq`` are checked in
+       every cycle of the reset and up to ready, the readiness time against
+       ``NUM_STAT + 8``, held accesses and requests in the first ready cycles,
+       and all counters empty after traffic again.
+     - reset in mid-operation, readiness time
+   * - ``test_pfc_ports``
+     - max
+     - four rounds of fill, hold and drain on the lossless groups of all 8
+       ports with random per-port stalls of the PFC streams and one stream
+       held, one refresh interval on the refreshing ports, and commits while
+       groups are in XOFF that move priorities to a lossy or another lossless
+       profile, make a profile lossy, disable two ports and change quanta and
+       refresh. PFC payloads are compared with the model in every cycle, and
+       the run needs edges with 3 or more XOFF changes, changes on 2 or more
+       ports, and 3 or more refreshes falling due together.
+     - PFC on the all-maximum build
+   * - ``test_dt_alpha``
+     - min
+     - lossy traffic at full enqueue rate with queue alphas 0 to 7 in four
+       sets, with both lanes on one group, on two groups of one port and on
+       every group, the shared pool within 64 cells of full. The run needs
+       an admit and a ``DROP_THRESH`` at every alpha and a ``DROP_POOL``.
+     - dynamic threshold, every alpha
 
 Lossless, marking and statistics tests
 --------------------------------------

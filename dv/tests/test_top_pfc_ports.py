@@ -5,8 +5,12 @@ from tb import runner, scenarios
 from tb.scenarios import base_config
 from test_top_apb_protocol import StrictEnv
 
-LOSSY_PRIOS = (6, 7)
 REFRESH = 40
+
+
+def lossy(port, prio):
+    # a different pair of lossy priorities on each port, so every priority index is lossless somewhere
+    return (prio + port) % 4 == 3
 
 
 def ports_config(env):
@@ -19,9 +23,10 @@ def ports_config(env):
     config.gprof[3].update(lossless=0, alpha=1)
     for port in range(env.ports):
         for prio in range(env.prios):
-            config.gsel[port][prio] = 0 if prio in LOSSY_PRIOS else 1 + (prio + port) % 2
+            config.gsel[port][prio] = 0 if lossy(port, prio) else 1 + (prio + port) % 2
         # every port refreshes at one interval, so timers taken at one edge expire together
-        config.pfc[port].update(enable=1, quanta=0x100 * (port + 1) + port, refresh=REFRESH if port % 4 else 0)
+        refresh = 0 if port % 4 == 3 else REFRESH
+        config.pfc[port].update(enable=1, quanta=0x100 * (port + 1) + port, refresh=refresh)
     assert config.obeys_rule()
     return config
 
@@ -99,7 +104,7 @@ async def pfc_ports(env, rounds=4):
             moved.gsel[port][prio] = 3 if round_index % 2 == 0 else 0
             moves += 1
         moved.gprof[2]["lossless"] = round_index % 2
-        for port in rng.sample(range(env.ports), 2):
+        for port in rng.sample(range(env.ports), min(2, env.ports - 1)):
             moved.pfc[port]["enable"] = 0
         for port in range(env.ports):
             moved.pfc[port]["quanta"] = rng.randrange(0x10000)
@@ -122,7 +127,7 @@ async def pfc_ports(env, rounds=4):
     env.log.info(summary)
     print(summary)
     env.check(watch.together >= 5, "only %d edges with 3 or more XOFF changes" % watch.together)
-    env.check(watch.ports_together >= 5, "only %d edges with XOFF changes on 2 or more ports" % watch.ports_together)
+    env.check(env.ports == 1 or watch.ports_together >= 5, "only %d edges with XOFF changes on 2 or more ports" % watch.ports_together)
     env.check(watch.refresh_together >= 3, "only %d edges with 3 or more refreshes due" % watch.refresh_together)
     env.check(moves >= rounds, "only %d priorities moved while in XOFF" % moves)
     env.mac.open()
@@ -137,6 +142,6 @@ async def pfc_ports_test(dut):
     env.finish()
 
 
-@pytest.mark.parametrize("build, seed", [("max", 2301)])
+@pytest.mark.parametrize("build, seed", [("max", 2301), ("min", 2302)])
 def test_pfc_ports(build, seed):
     runner.run(build, "test_top_pfc_ports", "pfc_ports_test", seed)
