@@ -292,6 +292,15 @@ async def apb_protocol(env, count=900):
             if rng.random() < 0.2:
                 txns.append(env.access(True, rng.choice(statistics), FULL, rng.randrange(16), idle=0))
         await accesses_done(env, txns, "burst %d" % burst)
+
+    # one register read again and again with psel held, so each read meets the clear of the one before
+    counters = [D["REG_MALFORMED_COUNT"], D["REG_REL_ERR_COUNT"], D["REG_IRQ_STATUS"]] + \
+        [env.regs.qstat(0, queue, "DROPS") for queue in range(env.prios)]
+    for address in counters:
+        txns = [env.access(False, address, idle=0, pprot=index & 7) for index in range(12)]
+        txns.append(env.access(True, D["REG_COMMIT"], 1, 0xF, idle=0))
+        txns.append(env.access(True, D["REG_COMMIT"], 1, 0xF, idle=0))
+        await accesses_done(env, txns, "repeated reads of %#06x" % address)
     env.apb.noise = False
     summary = "apb protocol: %d accesses, %d back to back with psel held, %d wait cycles, %d IRQ_STATUS reads" % (
         env.apb.setups, env.apb.back_to_back, env.apb.waits, env.status_reads)
