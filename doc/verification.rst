@@ -598,32 +598,36 @@ ready on every output.
        least 3 W1C writes that meet their event per source.
      - interrupts, W1C race
    * - ``test_reset_phases``
-     - min
+     - min, max
      - reset asserted for 1, 2 and 5 cycles in full traffic, in XOFF, at each
        of 5 edges around a ``COMMIT`` and a statistics read held by the
        master, three times before the engine is ready, and with accesses set
-       up at every third edge from the release to past ready. Requests ready,
+       up soon after the release and at every other edge around the end of
+       the bank sweep. Requests ready,
        output valids, ``pfc_valid``, ``pready`` and ``irq`` are checked in
        every cycle of the reset and up to ready, the readiness time against
        ``NUM_STAT + 8``, held accesses and requests in the first ready cycles,
        and all counters empty after traffic again.
      - reset in mid-operation, readiness time
    * - ``test_pfc_ports``
-     - max
-     - four rounds of fill, hold and drain on the lossless groups of all 8
+     - max, min
+     - eight rounds of fill, hold and drain on the lossless groups of all 8
        ports with random per-port stalls of the PFC streams and one stream
        held, one refresh interval on the refreshing ports, and commits while
        groups are in XOFF that move priorities to a lossy or another lossless
        profile, make a profile lossy, disable two ports and change quanta and
        refresh. PFC payloads are compared with the model in every cycle, and
        the run needs edges with 3 or more XOFF changes, changes on 2 or more
-       ports, and 3 or more refreshes falling due together.
+       ports (on the all-maximum build), and 3 or more refreshes falling due
+       together.
      - PFC on the all-maximum build
    * - ``test_dt_alpha``
-     - min
+     - min, default
      - lossy traffic at full enqueue rate with queue alphas 0 to 7 in four
        sets, with both lanes on one group, on two groups of one port and on
-       every group, the shared pool within 64 cells of full. The run needs
+       every group, the shared pool within 64 cells of full. The pool is
+       6,144 cells on the default build, so that alpha 7 meets the
+       saturated threshold. The run needs
        an admit and a ``DROP_THRESH`` at every alpha and a ``DROP_POOL``.
      - dynamic threshold, every alpha
 

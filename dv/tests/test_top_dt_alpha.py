@@ -12,10 +12,11 @@ CYCLES = 600
 
 def alpha_config(env, alphas):
     config = base_config(env)
-    config.shared = env.cells - env.cells // 8
+    # a pool of 6,144 cells on the larger builds, so that alpha 7 reaches the saturated threshold
+    config.shared = min(env.cells - env.cells // 8, 6144)
     config.gprof[1].update(reserve=16, alpha=0)
     # a queue reserve with no group reserve behind it passes the threshold and meets the pool check
-    config.qprof[3]["reserve"] = env.cells // 8 - 64
+    config.qprof[3]["reserve"] = 448
     for queue, alpha in enumerate(alphas):
         config.qprof[queue]["alpha"] = alpha
     for port in range(env.ports):
@@ -71,7 +72,7 @@ async def dt_alpha(env):
         for name, groups in lane_modes:
             env.traffic.groups = groups
             env.set_traffic(enq=1.0, rel=0.45)
-            await env.cycles(CYCLES)
+            await env.cycles(CYCLES * alpha_config(env, alphas).shared // 3584)
             # a short drain keeps the pool moving around its limit
             env.set_traffic(enq=0.2, rel=1.0)
             await env.cycles(60)
@@ -100,6 +101,6 @@ async def dt_alpha_test(dut):
     env.finish()
 
 
-@pytest.mark.parametrize("build, seed", [("min", 2401)])
+@pytest.mark.parametrize("build, seed", [("min", 2401), ("default", 2402)])
 def test_dt_alpha(build, seed):
     runner.run(build, "test_top_dt_alpha", "dt_alpha_test", seed)

@@ -73,7 +73,7 @@ def lossless_groups(env, config):
             if config.gprof[config.gsel[port][prio]]["lossless"]]
 
 
-async def pfc_ports(env, rounds=4):
+async def pfc_ports(env, rounds=8):
     rng = env.rng
     config = ports_config(env)
     await env.apply(config)

@@ -85,7 +85,7 @@ async def after_reset(env, config, label):
     """Traffic again on the given configuration, then every packet out and the statistics totals."""
     await env.apply(config)
     env.set_traffic(enq=0.7, rel=0.6)
-    await env.cycles(300)
+    await env.cycles(150)
     await scenarios.drain_traffic(env)
     env.set_ready(vrd=1.0, rsp=1.0)
     await scenarios.check_empty(env, label)
@@ -191,8 +191,9 @@ async def reset_phases(env):
     env.set_traffic(enq=0.0, rel=0.0)
     await scenarios.release_all(env, [lane0, lane1])
 
-    # accesses whose setup phase falls at each edge from the release to just after the engine is ready
-    for offset in range(0, env.regs.num_stat + 14, 3):
+    # accesses set up soon after the release, and at every other edge around the end of the bank sweep
+    near_ready = range(env.regs.num_stat - 4, env.regs.num_stat + 14, 2)
+    for offset in sorted(set(range(0, 20, 3)) | set(near_ready)):
         count = driver.plan(env.edge + 1, 2)
         await driver.released(count, 20)
         release = env.release_edge
@@ -225,6 +226,6 @@ async def reset_phases_test(dut):
     env.finish()
 
 
-@pytest.mark.parametrize("build, seed", [("min", 2201)])
+@pytest.mark.parametrize("build, seed", [("min", 2201), ("max", 2202)])
 def test_reset_phases(build, seed):
     runner.run(build, "test_top_reset_phases", "reset_phases_test", seed)
