@@ -128,6 +128,28 @@ class StrictEnv(MacEnv):
                               % (edge, readies, pready))
 
 
+class BackgroundReads:
+    """Keeps the APB port busy with back-to-back reads of the given addresses while on."""
+
+    def __init__(self, env, addresses):
+        self.env = env
+        self.addresses = list(addresses)
+        self.on = False
+        self.count = 0
+        self.longest = 0
+        self.last = None
+        env.drive_hooks.append(self.drive)
+
+    def drive(self, edge):
+        env = self.env
+        last = self.last
+        if last is not None and last.done and last.start_edge is not None:
+            self.longest = max(self.longest, last.edge - last.start_edge)
+        if self.on and not env.apb.queue and env.rst_driven:
+            self.last = env.access(False, env.rng.choice(self.addresses), idle=0)
+            self.count += 1
+
+
 async def run(dut, scenario, seed=None, **options):
     env = StrictEnv(dut, seed)
     await env.start()

@@ -4,7 +4,7 @@ import pytest
 from tb import runner, scenarios
 from tb.regmap import D
 from tb.scenarios import base_config
-from test_top_apb_protocol import StrictEnv
+from test_top_apb_protocol import BackgroundReads, StrictEnv
 
 ALPHA_SETS = ((0, 1, 2, 3), (4, 5, 6, 7), (7, 0, 5, 2), (3, 6, 1, 4))
 CYCLES = 600
@@ -55,8 +55,38 @@ class Tally:
             self.least_free = free
 
 
+async def pool_edge(env, rounds=6):
+    """Batches that pass a high threshold but not the exact pool check, on one group and on two of one port."""
+    config = alpha_config(env, (7, 7, 7, 7))
+    config.shared = 256
+    config.qprof[3]["reserve"] = 0
+    await env.apply(config)
+    env.set_traffic(enq=0.0, rel=0.0)
+    await env.drain()
+    pool = []
+    for round_index in range(rounds):
+        while True:
+            free = config.shared - env.model.exact("sh_use_in")
+            if free < 63:
+                break
+            await env.send(0, 2, 0, 0, min(63, free - 30))
+        await env.cycles(4)
+        free = config.shared - env.model.exact("sh_use_in")
+        first = max(1, free // 2)
+        other = (0, 0) if round_index % 2 else (0, 1)
+        tickets = env.batch(enq=[(0, 0, 0, 1, first), other + (0, 2, min(63, free - first + 1 + round_index))])
+        await env.done(tickets)
+        single = await env.send(0, 3, 0, 3, min(63, config.shared - env.model.exact("sh_use_in") + 1))
+        pool += [ticket for ticket in tickets + [single] if ticket.expected.reason == D["RSN_DROP_POOL"]]
+        await scenarios.release_all(env)
+    return len(pool)
+
+
 async def dt_alpha(env):
     tally = Tally(env)
+    # drop statistics read back to back while both lanes drop
+    reads = BackgroundReads(env, [address for address, name, _ in env.regs.statistics() if name == "q_drops"])
+    reads.on = True
     env.traffic.malformed = 0.0
     env.traffic.hot = 0.5
     env.set_ready(vrd=0.9, rsp=0.9)
@@ -77,16 +107,21 @@ async def dt_alpha(env):
             env.set_traffic(enq=0.2, rel=1.0)
             await env.cycles(60)
     env.traffic.groups = None
+    reads.on = False
+    await env.until(lambda: env.apb.idle(), 100, "the last statistics read")
+    await scenarios.drain_traffic(env)
+    pool_drops = await pool_edge(env)
 
     rows = sorted(tally.rows.items())
     summary = "dt alpha: verdicts per (alpha, reason) %s, least free shared pool %s, %d batches with both lanes " \
-              "on one group" % (rows, tally.least_free, tally.same_group)
+              "on one group, %d drop statistics reads, longest %d cycles, %d DROP_POOL at the pool edge" % (
+                  rows, tally.least_free, tally.same_group, reads.count, reads.longest, pool_drops)
     env.log.info(summary)
     print(summary)
     for alpha in range(8):
         for reason in (D["RSN_ADMIT"], D["RSN_DROP_THRESH"]):
             env.check(tally.rows.get((alpha, reason), 0) > 0, "no verdict %d at alpha %d" % (reason, alpha))
-    env.check(sum(count for (alpha, reason), count in rows if reason == D["RSN_DROP_POOL"]) > 0, "no DROP_POOL")
+    env.check(pool_drops >= 6, "only %d DROP_POOL verdicts at the pool edge" % pool_drops)
     env.check(tally.least_free is not None and tally.least_free < 64,
               "the shared pool never came within 64 cells of full (least free %s)" % tally.least_free)
     env.check(tally.same_group > 100, "only %d batches with both lanes on one group" % tally.same_group)

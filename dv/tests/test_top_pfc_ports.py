@@ -3,7 +3,7 @@ import pytest
 
 from tb import runner, scenarios
 from tb.scenarios import base_config
-from test_top_apb_protocol import StrictEnv
+from test_top_apb_protocol import BackgroundReads, StrictEnv
 
 REFRESH = 40
 
@@ -78,6 +78,8 @@ async def pfc_ports(env, rounds=8):
     config = ports_config(env)
     await env.apply(config)
     watch = Watch(env)
+    statistics = [address for address, name, _ in env.regs.statistics() if name in ("g_xoff_cycles", "q_drops")]
+    reads = BackgroundReads(env, statistics)
     env.traffic.malformed = 0.0
     env.traffic.hot = 0.6
     env.set_ready(vrd=0.9, rsp=0.9)
@@ -88,6 +90,7 @@ async def pfc_ports(env, rounds=8):
         env.mac.stall_at_random(0.02 + 0.1 * round_index)
         env.traffic.groups = lossless_groups(env, config)
         env.set_traffic(enq=1.0, rel=0.1)
+        reads.on = True
         await env.cycles(250)
 
         # hold: refresh timers run down while some streams stall and one is held
@@ -96,6 +99,8 @@ async def pfc_ports(env, rounds=8):
         env.set_traffic(enq=0.0, rel=0.0)
         await env.cycles(2 * REFRESH + rng.randrange(10))
         env.mac.stall_at_random(0.3, held)
+
+        reads.on = False
 
         # commits in XOFF: priorities moved between lossy and lossless, ports disabled, quanta and refresh changed
         moved = config.copy()
@@ -121,9 +126,10 @@ async def pfc_ports(env, rounds=8):
 
     env.traffic.groups = None
     summary = ("pfc ports: %d XOFF changes, %d edges with 3 or more together (largest %d), %d with changes on 2 "
-               "or more ports, %d edges with 3 or more refreshes due, %d priorities moved in XOFF, %d takes"
+               "or more ports, %d edges with 3 or more refreshes due, %d priorities moved in XOFF, %d takes, "
+               "%d statistics reads in XOFF, longest %d cycles"
                % (watch.changes, watch.together, watch.largest, watch.ports_together, watch.refresh_together,
-                  moves, len(env.mac.takes)))
+                  moves, len(env.mac.takes), reads.count, reads.longest))
     env.log.info(summary)
     print(summary)
     env.check(watch.together >= 5, "only %d edges with 3 or more XOFF changes" % watch.together)
