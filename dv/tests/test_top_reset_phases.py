@@ -1,5 +1,6 @@
 import cocotb
 import pytest
+from cocotb.triggers import Timer
 
 from tb import runner, scenarios
 from tb.config import random_config
@@ -113,8 +114,9 @@ async def reset_phases(env):
     await env.apply(config)
     env.traffic.groups = [(port, prio) for port in range(env.ports) for prio in (1, 2)]
     env.set_traffic(enq=1.0, rel=0.0)
-    await env.until(lambda: any(env.model.counter("g_xoff", group) for group in env.traffic.groups), 2000,
-                    "a group in XOFF")
+    many = min(6, len(env.traffic.groups) - 1)
+    await env.until(lambda: sum(env.model.counter("g_xoff", group) for group in env.traffic.groups) >= many, 3000,
+                    "groups in XOFF")
     await env.cycles(rng.randrange(1, 40))
     xoff = sum(env.model.counter("g_xoff", group) for group in env.traffic.groups)
     release, ready = await reset_now(env, driver, 3)
@@ -212,10 +214,76 @@ async def reset_phases(env):
         results.append(("after release", offset, read.start_edge - release, read.edge - ready))
     env.access(True, D["REG_IRQ_ENABLE"], 0, 0xF)
 
+    await glitches(env, config, results)
+
     env.log.info("reset phases: %s", results)
     print("reset phases:", results)
     await after_reset(env, config, "end")
     await scenarios.quiesce(env)
+
+
+class Glitch:
+    """A pulse on rst_core_n inside the low phase of the clock, with no rising edge under it."""
+
+    def __init__(self, env):
+        self.env = env
+        self.edges = None
+        self.shape = None
+        env.drive_hooks.append(self.drive)
+
+    def arm(self, delay, width):
+        self.edges = []
+        self.shape = (delay, width)
+
+    def drive(self, edge):
+        edges = self.edges
+        if edges is None:
+            return
+        env = self.env
+        if not edges:
+            edges.append(edge)
+            cocotb.start_soon(self.pulse())
+        elif len(edges) == 1:
+            # the engine is in reset from the next rising edge on, so the environment counts it from here
+            env.rst_driven = 0
+            edges.append(edge)
+        elif len(edges) == 2:
+            env.rst_request = 1
+            edges.append(edge)
+            self.edges = None
+
+    async def pulse(self):
+        delay, width = self.shape
+        await Timer(delay, unit="ps")
+        self.env.dut.rst_core_n.value = 0
+        await Timer(width, unit="ps")
+        self.env.dut.rst_core_n.value = 1
+
+
+async def glitches(env, config, results):
+    glitch = Glitch(env)
+    enable = D["REG_IRQ_ENABLE"]
+    for delay, width in ((300, 200), (300, 600), (200, 1100)):
+        await env.apply(config)
+        env.access(True, enable, 0x7)
+        env.set_traffic(enq=0.8, rel=0.3)
+        env.traffic.malformed = 0.05
+        await env.cycles(200)
+        env.set_traffic(enq=0.0, rel=0.0)
+        env.traffic.malformed = 0.0
+        env.set_ready(vrd=1.0, rsp=1.0)
+        await env.until(lambda: env.lanes_idle() and env.sb.pending() == 0 and env.apb.idle(), 500, "idle lanes")
+        await env.cycles(10)
+        irq = env.model.irq()
+        glitch.arm(delay, width)
+        await env.until(lambda: glitch.edges is None, 10, "the glitch")
+        await env.wait_ready()
+        results.append(("glitch", width, irq, env.ready_edge - env.release_edge))
+        values = await env.sweep()
+        env.conservation(values, "after a reset glitch")
+        held = sum(value for key, value in values.items() if key[0] != "q_ewma")
+        env.check(held == 0, "counters hold %d after a reset glitch" % held)
+        env.set_ready(vrd=0.8, rsp=0.8)
 
 
 @cocotb.test()
