@@ -603,7 +603,8 @@ ready on every output.
        of 5 edges around a ``COMMIT`` and a statistics read held by the
        master, three times before the engine is ready, and with accesses set
        up soon after the release and at every other edge around the end of
-       the bank sweep. Requests ready,
+       the bank sweep, and a pulse on ``rst_core_n`` inside one clock phase
+       with ``irq`` high. Requests ready,
        output valids, ``pfc_valid``, ``pready`` and ``irq`` are checked in
        every cycle of the reset and up to ready, the readiness time against
        ``NUM_STAT + 8``, held accesses and requests in the first ready cycles,
@@ -619,7 +620,9 @@ ready on every output.
        refresh. PFC payloads are compared with the model in every cycle, and
        the run needs edges with 3 or more XOFF changes, changes on 2 or more
        ports (on the all-maximum build), and 3 or more refreshes falling due
-       together.
+       together. Drop and XOFF-time statistics are read back to back during
+       the fill and hold, and ``IRQ_STATUS`` and ``IRQ_ENABLE`` are written
+       every 10 to 80 cycles.
      - PFC on the all-maximum build
    * - ``test_dt_alpha``
      - min, default
@@ -627,7 +630,9 @@ ready on every output.
        sets, with both lanes on one group, on two groups of one port and on
        every group, the shared pool within 64 cells of full. The pool is
        6,144 cells on the default build, so that alpha 7 meets the
-       saturated threshold. The run needs
+       saturated threshold. Drop statistics are read back to back, and
+       directed batches at the end pass a high threshold but not the exact
+       pool check. The run needs
        an admit and a ``DROP_THRESH`` at every alpha and a ``DROP_POOL``.
      - dynamic threshold, every alpha
 

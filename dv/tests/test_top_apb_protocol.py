@@ -150,6 +150,27 @@ class BackgroundReads:
             self.count += 1
 
 
+class IrqWrites:
+    """Every 10 to 80 cycles a W1C write of random IRQ_STATUS bits or a new IRQ_ENABLE, while on."""
+
+    def __init__(self, env):
+        self.env = env
+        self.on = False
+        self.next = 0
+        self.count = 0
+        env.drive_hooks.append(self.drive)
+
+    def drive(self, edge):
+        env = self.env
+        if not self.on or edge < self.next or not env.rst_driven or env.in_reset:
+            return
+        rng = env.rng
+        address = D["REG_IRQ_STATUS"] if rng.random() < 0.6 else D["REG_IRQ_ENABLE"]
+        env.access(True, address, rng.randrange(8) | rng.choice((0, 0xFFFFFFF8)), 0xF, idle=0)
+        self.count += 1
+        self.next = edge + rng.randrange(10, 80)
+
+
 async def run(dut, scenario, seed=None, **options):
     env = StrictEnv(dut, seed)
     await env.start()

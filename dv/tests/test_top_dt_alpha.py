@@ -4,7 +4,7 @@ import pytest
 from tb import runner, scenarios
 from tb.regmap import D
 from tb.scenarios import base_config
-from test_top_apb_protocol import BackgroundReads, StrictEnv
+from test_top_apb_protocol import BackgroundReads, IrqWrites, StrictEnv
 
 ALPHA_SETS = ((0, 1, 2, 3), (4, 5, 6, 7), (7, 0, 5, 2), (3, 6, 1, 4))
 CYCLES = 600
@@ -45,7 +45,7 @@ class Tally:
             self.same_group += 1
         for ticket in tickets:
             op = ticket.op
-            if op.length == 0 or op.in_port >= env.ports or op.out_port >= env.ports:
+            if op.length == 0 or max(op.in_port, op.out_port) >= env.ports or max(op.prio, op.queue) >= env.prios:
                 continue
             alpha = env.config.queue_profile(op.out_port, op.queue)["alpha"]
             key = (alpha, ticket.expected.reason)
@@ -87,8 +87,13 @@ async def dt_alpha(env):
     # drop statistics read back to back while both lanes drop
     reads = BackgroundReads(env, [address for address, name, _ in env.regs.statistics() if name == "q_drops"])
     reads.on = True
-    env.traffic.malformed = 0.0
-    env.traffic.hot = 0.5
+    irq_writes = IrqWrites(env)
+    irq_writes.on = True
+    # malformed requests now and then, so that the interrupt moves under traffic
+    env.traffic.malformed = 0.005
+    # most packets go to the four queues of port 0, one of each alpha of the set
+    env.traffic.hot = 0.8
+    env.traffic.hot_queues = [(0, queue) for queue in range(4)]
     env.set_ready(vrd=0.9, rsp=0.9)
     await env.apply(alpha_config(env, ALPHA_SETS[0]))
     lane_modes = (
@@ -108,6 +113,7 @@ async def dt_alpha(env):
             await env.cycles(60)
     env.traffic.groups = None
     reads.on = False
+    irq_writes.on = False
     await env.until(lambda: env.apb.idle(), 100, "the last statistics read")
     await scenarios.drain_traffic(env)
     pool_drops = await pool_edge(env)

@@ -3,7 +3,7 @@ import pytest
 
 from tb import runner, scenarios
 from tb.scenarios import base_config
-from test_top_apb_protocol import BackgroundReads, StrictEnv
+from test_top_apb_protocol import BackgroundReads, IrqWrites, StrictEnv
 
 REFRESH = 40
 
@@ -80,6 +80,8 @@ async def pfc_ports(env, rounds=8):
     watch = Watch(env)
     statistics = [address for address, name, _ in env.regs.statistics() if name in ("g_xoff_cycles", "q_drops")]
     reads = BackgroundReads(env, statistics)
+    irq_writes = IrqWrites(env)
+    irq_writes.on = True
     env.traffic.malformed = 0.0
     env.traffic.hot = 0.6
     env.set_ready(vrd=0.9, rsp=0.9)
@@ -125,16 +127,18 @@ async def pfc_ports(env, rounds=8):
         await env.cycles(400)
 
     env.traffic.groups = None
+    irq_writes.on = False
     summary = ("pfc ports: %d XOFF changes, %d edges with 3 or more together (largest %d), %d with changes on 2 "
                "or more ports, %d edges with 3 or more refreshes due, %d priorities moved in XOFF, %d takes, "
-               "%d statistics reads in XOFF, longest %d cycles"
+               "%d statistics reads in XOFF, longest %d cycles, %d interrupt writes, irq high in %d cycles"
                % (watch.changes, watch.together, watch.largest, watch.ports_together, watch.refresh_together,
-                  moves, len(env.mac.takes), reads.count, reads.longest))
+                  moves, len(env.mac.takes), reads.count, reads.longest, irq_writes.count, env.irq_high))
     env.log.info(summary)
     print(summary)
     env.check(watch.together >= 5, "only %d edges with 3 or more XOFF changes" % watch.together)
     env.check(env.ports == 1 or watch.ports_together >= 5, "only %d edges with XOFF changes on 2 or more ports" % watch.ports_together)
     env.check(watch.refresh_together >= 3, "only %d edges with 3 or more refreshes due" % watch.refresh_together)
+    env.check(env.irq_high > 100, "irq high in only %d cycles" % env.irq_high)
     env.check(moves >= rounds, "only %d priorities moved while in XOFF" % moves)
     env.mac.open()
     await scenarios.finish_random(env)

@@ -6,7 +6,7 @@ from tb import runner, scenarios
 from tb.config import random_config
 from tb.regmap import D
 from tb.scenarios import base_config
-from test_top_apb_protocol import StrictEnv
+from test_top_apb_protocol import IrqWrites, StrictEnv
 
 # edges from a chosen event to the assertion of rst_core_n
 OFFSETS = range(0, 5)
@@ -95,11 +95,13 @@ async def after_reset(env, config, label):
 async def reset_phases(env):
     rng = env.rng
     driver = ResetDriver(env)
-    env.traffic.malformed = 0.0
     env.set_ready(vrd=0.8, rsp=0.8)
     env.mac.stall_at_random(0.05)
     config = lossless_config(env)
     results = []
+    irq_writes = IrqWrites(env)
+    irq_writes.on = True
+    env.traffic.malformed = 0.01
 
     # reset in full traffic, held for 1 to 5 cycles
     for hold in (1, 2, 5):
@@ -126,6 +128,10 @@ async def reset_phases(env):
     presented = [env.model.pfc_presented(port)[0] for port in range(env.ports)]
     env.check(not any(presented), "model: PFC request pending after the reset: %s" % presented)
     await after_reset(env, config, "after a reset in XOFF")
+
+    irq_writes.on = False
+    env.traffic.malformed = 0.0
+    await env.until(lambda: env.apb.idle(), 100, "the last interrupt write")
 
     # reset at each edge around a commit: the master holds the access over the reset
     for offset in OFFSETS:
