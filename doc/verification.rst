@@ -588,12 +588,15 @@ ready on every output.
        the model, ``IRQ_STATUS`` reads and ``irq`` in every cycle exactly.
      - APB4 protocol, register decode
    * - ``test_irq_sources``
-     - min
+     - min, default
      - each of the three interrupt sources raised by its own request, with a
        W1C write of its bit set up 0 to 8 edges after the request so that
        some completions meet the event at edge ``n + 4``, with the bit clear
        and already set, ``IRQ_ENABLE`` changed with byte strobes while bits
        are set, and all three sources at once under every enable value.
+       Batches then carry up to four errors each, with the three error
+       counters read around the edges where they count them, and each counter
+       read after 8 idle cycles must return every event not yet read.
        ``irq`` is compared with the model in every cycle, and the run needs at
        least 3 W1C writes that meet their event per source.
      - interrupts, W1C race

@@ -401,6 +401,45 @@ def error_request(env, source, lane):
     return env.release_fields(0, 3, 0, 3, env.rng.randrange(1, 64), lane=lane)
 
 
+ERROR_COUNTERS = (("REG_HDRM_OVF_COUNT", "hdrm_ovf"), ("REG_REL_ERR_COUNT", "rel_err"),
+                  ("REG_MALFORMED_COUNT", "malformed"))
+
+
+async def error_batches(env, rounds=24):
+    """Up to four errors in one batch, counters read back to back against them, and exact after 8 idle cycles."""
+    rng = env.rng
+    counters = [D[name] for name, _ in ERROR_COUNTERS]
+    for round_index in range(rounds):
+        await env.until(env.lanes_idle, 100, "idle lanes")
+        tickets = []
+        for lane in (0, 1):
+            kind = rng.choice(("hdrm_ovf", "malformed", None))
+            if kind is not None:
+                tickets.append(error_request(env, kind, lane) if kind == "hdrm_ovf"
+                               else env.enqueue(0, rng.randrange(4), 0, 0, 0, lane=lane))
+            kind = rng.choice(("rel_err", "malformed", None))
+            if kind == "rel_err":
+                tickets.append(env.release_fields(0, 3, 0, 3, rng.randrange(1, 64), lane=lane))
+            elif kind == "malformed":
+                tickets.append(env.release_fields(0, 0, 0, 0, 0, lane=lane))
+        for ticket in tickets:
+            ticket.group = tickets
+        if round_index % 3 == 0:
+            # reads that complete around the edge where the events are counted
+            for _ in range(4):
+                env.access(False, rng.choice(counters), idle=rng.randrange(2))
+        await env.done(tickets)
+        await accesses_done(env, list(env.apb.queue), "error counter reads")
+    await env.until(lambda: env.apb.idle(), 100, "the last read")
+    await env.cycles(8)
+    for name, model_name in ERROR_COUNTERS:
+        address = D[name]
+        before = env.sb.rc_sum.get(address, 0)
+        txn = await env.read(address)
+        want = env.model.errors(model_name) - before
+        env.check(txn.data == want, "%s read %d after 8 idle cycles, %d events not yet read" % (name, txn.data, want))
+
+
 async def irq_sources(env):
     rng = env.rng
     config = config_for_irq(env)
@@ -455,6 +494,8 @@ async def irq_sources(env):
         txns.append(env.access(False, status, idle=0))
         await accesses_done(env, txns, "enable walk")
 
+    await error_batches(env)
+
     summary = "irq: W1C races at n + 4 per source %s, %d of them with the bit already set, %d cycles checked, " \
               "irq high in %d, %d IRQ_STATUS reads" % (races, sum(raced_with_set.values()), env.irq_checked,
                                                       env.irq_high, env.status_reads)
@@ -482,6 +523,6 @@ def test_apb_protocol(build, seed):
     runner.run(build, "test_top_apb_protocol", "apb_protocol_test", seed)
 
 
-@pytest.mark.parametrize("build, seed", [("min", 2111)])
+@pytest.mark.parametrize("build, seed", [("min", 2111), ("default", 2112)])
 def test_irq_sources(build, seed):
     runner.run(build, "test_top_apb_protocol", "irq_sources_test", seed)
