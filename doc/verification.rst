@@ -617,7 +617,8 @@ ready on every output.
      - max, min
      - eight rounds of fill, hold and drain on the lossless groups of all 8
        ports with random per-port stalls of the PFC streams and one stream
-       held, one refresh interval on the refreshing ports, and commits while
+       held, or in every other round with each port's ready drawn at random
+       in every cycle, one refresh interval on the refreshing ports, and commits while
        groups are in XOFF that move priorities to a lossy or another lossless
        profile, make a profile lossy, disable two ports and change quanta and
        refresh. PFC payloads are compared with the model in every cycle, and

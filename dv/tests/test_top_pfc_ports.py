@@ -87,9 +87,23 @@ async def pfc_ports(env, rounds=8):
     env.set_ready(vrd=0.9, rsp=0.9)
     moves = 0
 
+    frame_stalls = env.mac.ready_mask
+    toggling = {"probability": 0.5}
+
+    def toggling_mask(cycle):
+        # ready of each port drawn anew in every cycle, without the MAC's whole-frame stalls
+        mask = 0
+        for port in range(env.ports):
+            if rng.random() < toggling["probability"]:
+                mask |= 1 << port
+        return mask
+
     for round_index in range(rounds):
         # fill: many groups on every port cross the falling thresholds together
         env.mac.stall_at_random(0.02 + 0.1 * round_index)
+        # every other round, the readies toggle cycle by cycle instead
+        env.mac.ready_mask = toggling_mask if round_index % 2 else frame_stalls
+        toggling["probability"] = 0.3 + 0.1 * round_index
         env.traffic.groups = lossless_groups(env, config)
         env.set_traffic(enq=1.0, rel=0.1)
         reads.on = True
@@ -126,6 +140,7 @@ async def pfc_ports(env, rounds=8):
         env.set_traffic(enq=0.0, rel=1.0)
         await env.cycles(400)
 
+    env.mac.ready_mask = frame_stalls
     env.traffic.groups = None
     irq_writes.on = False
     summary = ("pfc ports: %d XOFF changes, %d edges with 3 or more together (largest %d), %d with changes on 2 "
