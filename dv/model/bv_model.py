@@ -456,7 +456,7 @@ class BvModel:
         if kind == "counter":
             return self._counter_at(argument[0], argument[1], edge), 0
         if kind == "xoff":
-            return self._xoff_next[argument] << regs.GSTATE_XOFF_BIT, 0
+            return self._xoff_state[argument] << regs.GSTATE_XOFF_BIT, 0
         if kind == "error":
             return self._read_clear(self._errors[argument], 0), 0
         name, index = argument

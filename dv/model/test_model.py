@@ -836,9 +836,11 @@ def test_xoff_set_and_timing():
     assert bench.count("g_sh", (0, 0)) == 40
     assert bench.count("g_xoff", (0, 0)) == 0
     assert presented(bench) == (0, 0, [0] * 8)
-    assert model.apb_read(bench.edge, gcnt(0, 0, regs.GCNT_STATE)) == (1, 0)
+    # a read completing at this edge returns X of its last access cycle, still clear
+    assert model.apb_read(bench.edge, gcnt(0, 0, regs.GCNT_STATE)) == (0, 0)
     bench.idle()
     assert bench.count("g_xoff", (0, 0)) == 1
+    assert model.apb_read(bench.edge, gcnt(0, 0, regs.GCNT_STATE)) == (1, 0)
     assert presented(bench) == (1, 1, [0x1234] + [0] * 7)
     # stalled: stays pending
     bench.idle(5)
