@@ -4,7 +4,7 @@ import pytest
 from tb import runner, scenarios
 from tb.env import ApbDriver, Transaction, reader
 from tb.mac import MacEnv
-from tb.regmap import D, RC, RO, RW, W1C, WO
+from tb.regmap import D, RC, RO, RW
 from tb.scenarios import base_config
 from test_top_apb import unlisted
 
@@ -458,6 +458,10 @@ async def irq_sources(env):
                 # the enable changes now and then while a bit is set
                 if rng.random() < 0.5:
                     env.access(True, enable, rng.randrange(8), rng.choice((0xF, 0x1, 0xE)), idle=rng.randrange(3))
+                if round_index % 2:
+                    # the bit is set by an earlier event when the write meets the next one
+                    await env.done(error_request(env, source, rng.randrange(2)))
+                    await env.cycles(6)
                 ticket = error_request(env, source, rng.randrange(2))
                 clear = bit | (rng.randrange(8) if rng.random() < 0.3 else 0)
                 entry = timer.arm(ticket, offset, (True, status, clear, 0xF, 0, rng.randrange(8)))
