@@ -575,7 +575,7 @@ ready on every output.
        ``BV_CG_TOGGLE_CYCLES`` overrides the length of the run.
      - clock gating, ``CG_FORCE`` changed under traffic
    * - ``test_apb_protocol``
-     - default, min
+     - default, min, max
      - an APB4 master with 0 to 5 idle cycles before each setup phase, psel
        held high between back-to-back transfers and random values on every
        other bus signal while psel is low, every ``pprot`` value, and every

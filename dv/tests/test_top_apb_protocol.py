@@ -120,6 +120,11 @@ class StrictEnv(MacEnv):
         if irq != want:
             self.sb.error("irq in cycle %d: expected %d, seen %d%s" % (
                 edge, want, irq, " (reset low)" if self.rst_driven == 0 else ""))
+        # the environment reads the quanta only every 8 cycles while no class is pending
+        if self.rst_driven and edge & 7 and not self.read_pfc_classes():
+            quanta = self.read_pfc_quanta()
+            if quanta:
+                self.sb.error("cycle %d: pfc_quanta %#x with no class pending" % (edge, quanta))
         if self.rst_driven and self.in_reset:
             readies = [lane.ready_now for lane in self.enq + self.rel]
             pready = self.read_pready()
@@ -522,7 +527,7 @@ async def irq_sources_test(dut):
     await run(dut, irq_sources)
 
 
-@pytest.mark.parametrize("build, seed", [("min", 2101), ("default", 2102)])
+@pytest.mark.parametrize("build, seed", [("min", 2101), ("default", 2102), ("max", 2103)])
 def test_apb_protocol(build, seed):
     runner.run(build, "test_top_apb_protocol", "apb_protocol_test", seed)
 
