@@ -604,29 +604,29 @@ ready on every output.
      - min, max
      - reset asserted for 1, 2 and 5 cycles in full traffic, in XOFF, at each
        of 5 edges around a ``COMMIT`` and a statistics read held by the
-       master, three times before the engine is ready, and with accesses set
+       master, and three times before the engine is ready. Accesses are set
        up soon after the release and at every other edge around the end of
        the bank sweep, and a pulse on ``rst_core_n`` inside one clock phase
-       with ``irq`` high. Requests ready,
-       output valids, ``pfc_valid``, ``pready`` and ``irq`` are checked in
-       every cycle of the reset and up to ready, the readiness time against
-       ``NUM_STAT + 8``, held accesses and requests in the first ready cycles,
-       and all counters empty after traffic again.
+       meets ``irq`` high. Request readies, output valids, ``pfc_valid``,
+       ``pready`` and ``irq`` are checked in every cycle of the reset and up
+       to ready, the readiness time against ``NUM_STAT + 8``, held accesses
+       and requests in the first ready cycles, and all counters empty after
+       traffic again.
      - reset in mid-operation, readiness time
    * - ``test_pfc_ports``
      - max, min
      - eight rounds of fill, hold and drain on the lossless groups of all 8
-       ports with random per-port stalls of the PFC streams and one stream
-       held, or in every other round with each port's ready drawn at random
-       in every cycle, one refresh interval on the refreshing ports, and commits while
-       groups are in XOFF that move priorities to a lossy or another lossless
-       profile, make a profile lossy, disable two ports and change quanta and
-       refresh. PFC payloads are compared with the model in every cycle, and
-       the run needs edges with 3 or more XOFF changes, changes on 2 or more
-       ports (on the all-maximum build), and 3 or more refreshes falling due
-       together. Drop and XOFF-time statistics are read back to back during
-       the fill and hold, and ``IRQ_STATUS`` and ``IRQ_ENABLE`` are written
-       every 10 to 80 cycles.
+       ports, with one refresh interval on the refreshing ports. The PFC
+       streams stall for whole frames at random per port with one stream
+       held, or in every other round each port's ready is drawn anew in every
+       cycle. Commits while groups are in XOFF move priorities to a lossy or
+       another lossless profile, make a profile lossy, disable two ports and
+       change quanta and refresh. PFC payloads are compared with the model in
+       every cycle, and the run needs edges with 3 or more XOFF changes,
+       changes on 2 or more ports (on the all-maximum build), and 3 or more
+       refreshes falling due together. Drop and XOFF-time statistics are read
+       back to back during the fill and hold, and ``IRQ_STATUS`` and
+       ``IRQ_ENABLE`` are written every 10 to 80 cycles.
      - PFC on the all-maximum build
    * - ``test_dt_alpha``
      - min, default
