@@ -19,7 +19,14 @@ create_clock -name clk_core -period $clk_period [get_ports $clk_port]
 # their first layout. Without it a unit whose own tree is deep (bv_ecn, about
 # 190 ps) sees hold violations on every input that loads a register straight
 # from the port, which would not exist in the block.
+# bv_pwr is a few hundred cells whose own tree was about 55 ps deep, so there a
+# neighbour 150 ps late would hold every output 100 ps past the unit's own
+# clock, more hold buffering than the flow allows for a design that small. Its
+# neighbour is taken at 50 ps.
 set nbr_latency 150
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "bv_pwr"} {
+  set nbr_latency 50
+}
 set inputs [all_inputs -no_clocks]
 set_input_delay -clock clk_core -max [expr {900 + $nbr_latency}] $inputs
 set_input_delay -clock clk_core -min [expr {50 + $nbr_latency}] $inputs
