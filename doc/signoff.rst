@@ -233,7 +233,16 @@ neighbour to be clocked 150 ps after the port (``nbr_latency``), within the 75
 to 290 ps that the units' own trees reached in the first layout. Without it,
 bv_ecn failed hold repair on the configuration inputs that load its curve
 registers directly (worst hold -181 ps in the first layout), a violation that
-the block would not have.
+the block would not have. bv_pwr, a few hundred cells whose own tree was about
+55 ps deep, takes its neighbour at 50 ps. At 150 ps every output would have to
+be held 100 ps past its own clock, and hold repair reached the flow's buffer
+limit for a design that small.
+
+The reset of bv_top is asserted asynchronously and released through
+``bv_rst_sync``, so its port is a false path. A unit laid out alone takes its
+reset from that synchronizer, a register on ``clk_core``, so there the reset
+port is timed like any other input, including the recovery and removal checks
+of the registers it resets and the reset terms of the clock enables.
 
 Each unit's run checks the routed design with the extracted parasitics and
 propagated clocks. It fails unless every net is routed, the router reports no
@@ -324,17 +333,19 @@ inputs.
      - Value
    * - ``clk_core`` period
      - 3000
-   * - input delay, every input but ``clk_core``
-     - max 1050, min 200 (900 and 50 plus ``nbr_latency``)
+   * - ``nbr_latency``
+     - 150, 50 for bv_pwr
+   * - input delay, every input but the clock
+     - max 900, min 50, each plus ``nbr_latency``
    * - output delay, every output
-     - max 750, min -200 (900 and -50 less ``nbr_latency``)
+     - max 900, min -50, each less ``nbr_latency``
    * - input driver
      - ``BUFx2_ASAP7_75t_R``
    * - output load
      - 4 fF
    * - false path
-     - from ``rst_core_n``, which is asserted asynchronously and released
-       through ``bv_rst_sync``
+     - from ``rst_core_n`` of bv_top, which is asserted asynchronously and
+       released through ``bv_rst_sync``. A unit's ``rst_n`` is timed.
 
 Gate-level simulation
 ---------------------
