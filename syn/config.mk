@@ -27,6 +27,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+# hold repair keeps a margin for the routed parasitics, which took bv_pwr's
+# worst output from the repaired slack to -0.5 ps at BC
+export HOLD_SLACK_MARGIN = 20
 # bv_commit is mostly counters, their adders and wide muxes; at 40% its first
 # layout still had 6,041 router violations at 80% of the first detailed pass
 ifeq ($(DESIGN_NAME),bv_commit)
