@@ -316,6 +316,10 @@ inputs.
      - 40 (30 for bv_commit), 0.60
      - bv_commit left 6,041 router violations at 80% of its first detailed
        pass at 40%
+   * - ``HOLD_SLACK_MARGIN``
+     - 20
+     - hold repair keeps a margin for the routed parasitics, which left
+       bv_pwr at -0.5 ps of BC hold without one
    * - ``MACRO_PLACE_HALO``
      - ``2 2``
      -
