@@ -169,7 +169,7 @@ def marks_of(env, tickets, label):
     return numpy.fromiter((item[1] for item in seen), dtype=numpy.uint8, count=len(seen))
 
 
-async def sweep(env, ewma):
+async def sweep(env, ewma, depths=SWEEP_DEPTHS):
     mode = "EWMA" if ewma else "instantaneous"
     config = marking_config(env, SWEEP_CURVE, ewma=int(ewma), weight=SWEEP_WEIGHT)
     await env.apply(config)
@@ -178,7 +178,7 @@ async def sweep(env, ewma):
     start = time.monotonic()
     start_edge = env.edge
     rows = []
-    for depth in SWEEP_DEPTHS:
+    for depth in depths:
         await holder.fill_to(depth)
         record = await holder.hold(depth, RELEASES_PER_DEPTH, ewma=ewma)
         marks = marks_of(env, record, "depth %d" % depth)
@@ -480,6 +480,20 @@ async def marking_ewma(dut):
     await scenarios.run(dut, sweep_ewma)
 
 
+# one run per depth point, so that the points of a sweep run side by side
+def _marking_test(mode, depth):
+    async def test(dut):
+        await scenarios.run(dut, sweep, ewma=mode == "ewma", depths=[depth])
+
+    test.__name__ = test.__qualname__ = "marking_%s_%d" % (mode, depth)
+    return cocotb.test()(test)
+
+
+for _mode in ("instantaneous", "ewma"):
+    for _depth in SWEEP_DEPTHS:
+        globals()["marking_%s_%d" % (_mode, _depth)] = _marking_test(_mode, _depth)
+
+
 def _cocotb_test(name, scenario):
     async def test(dut):
         await scenarios.run(dut, scenario)
@@ -492,9 +506,10 @@ for _name, _scenario in SCENARIOS.items():
     globals()["directed_" + _name] = _cocotb_test("directed_" + _name, _scenario)
 
 
+@pytest.mark.parametrize("depth", SWEEP_DEPTHS)
 @pytest.mark.parametrize("mode, seed", [("instantaneous", 701), ("ewma", 702)])
-def test_marking(mode, seed):
-    runner.run("default", "test_top_ecn", "marking_" + mode, seed)
+def test_marking(mode, seed, depth):
+    runner.run("default", "test_top_ecn", "marking_%s_%d" % (mode, depth), seed)
 
 
 @pytest.mark.parametrize("name", sorted(SCENARIOS))
