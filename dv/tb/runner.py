@@ -26,6 +26,11 @@ BUILD_ARGS = [
     "-j", "2",
 ]
 
+# The cocotb runner makes every signal public, which keeps Verilator from
+# optimizing them away. The option after it takes that back, and a
+# configuration file opens only what the testbench reads (see public_config).
+PUBLIC_ARGS = ["--no-public-flat-rw"]
+
 # The per-cycle code at -O1 and the start-up code at -O0. A -CFLAGS option would
 # also reach the start-up files, which then take more than half of the compile
 # time, so the levels go to make through MAKEFLAGS.
@@ -123,8 +128,23 @@ def coverage_config():
     return path
 
 
+def public_config(module=TOPLEVEL, name="public.vlt"):
+    """Signals open to the testbench: those of the top module and the enable of every clock gate.
+
+    The enables are read by the enabled-flop monitor of dv/power. A test that
+    reads any other signal below the top must add it here.
+    """
+    path = BUILD_ROOT / name
+    path.parent.mkdir(parents=True, exist_ok=True)
+    text = ('`verilator_config\npublic_flat_rw -module "%s" -var "*"\n'
+            'public_flat_rw -module "bv_clk_gate" -var "en"\n' % module)
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+    return path
+
+
 def build_args():
-    return BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else [])
+    return BUILD_ARGS + PUBLIC_ARGS + (COVERAGE_ARGS if COVERAGE else [])
 
 
 def build_sources():
@@ -134,7 +154,7 @@ def build_sources():
     include_dir = SOURCE_ROOT / "rtl" / "include"
     if include_dir not in includes:
         includes.append(include_dir)
-    configs = [waiver_config()] + ([coverage_config()] if COVERAGE else [])
+    configs = [waiver_config(), public_config()] + ([coverage_config()] if COVERAGE else [])
     return configs + sources + checkers, includes, defines
 
 

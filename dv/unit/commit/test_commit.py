@@ -14,7 +14,7 @@ HERE = Path(__file__).resolve().parent
 if str(ROOT / "dv") not in sys.path:
     sys.path.insert(0, str(ROOT / "dv"))
 
-from tb.runner import waiver_config  # noqa: E402
+from tb.runner import PUBLIC_ARGS, make_options, public_config, waiver_config  # noqa: E402
 
 MODEL_DIR = ROOT / "dv" / "model"
 RTL_DIR = ROOT / "rtl"
@@ -83,17 +83,17 @@ def build(name):
     ports, prios, cells = BUILDS[name]
     sources, includes = file_list()
     # the clock gate's latch is waived as in make lint
-    sources = [waiver_config()] + sources + list(CHECKERS)
+    sources = [waiver_config(), public_config(TOPLEVEL, "public_commit.vlt")] + sources + list(CHECKERS)
     build_dir = BUILD_ROOT / name
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
-    with FileLock(str(build_dir) + ".lock"):
+    with FileLock(str(build_dir) + ".lock"), make_options():
         runner.build(
             sources=sources,
             includes=includes,
             hdl_toplevel=TOPLEVEL,
             parameters={"NUM_PORTS": ports, "NUM_PRIOS": prios, "NUM_CELLS": cells},
-            build_args=BUILD_ARGS,
+            build_args=BUILD_ARGS + PUBLIC_ARGS,
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
             log_file=build_dir / "build.log",
