@@ -5,22 +5,22 @@ import pytest
 ROOT = Path(__file__).resolve().parents[1]
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 
-# longest first, and the first four on two different builds, so that two workers do not wait on one build
+# longest first, and the first four on different builds, so that two workers do not wait on one build; the
+# all-maximum build is the longest to make, so its power run starts early
 FIRST = (
     "dv/unit/commit/test_commit.py::test_commit[default-full_rate]",
     "dv/tests/test_top_full_rate.py::test_full_rate",
-    "dv/tests/test_top_ecn.py::test_marking[instantaneous",
-    "dv/tests/test_top_ecn.py::test_marking[ewma",
+    "dv/tests/test_top_power.py::test_enabled_fraction[max]",
     "dv/unit/commit/test_commit.py::test_commit[min-full_rate]",
     "dv/tests/test_top_power.py::test_cg_force",
     "dv/tests/test_top_power.py::test_enabled_fraction[default]",
-    "dv/unit/commit/test_commit.py::test_commit[max-mixed_lanes]",
-    "dv/tests/test_top_power.py::test_enabled_fraction[max]",
     "dv/tests/test_top_random.py::test_random_commits[max",
+    "dv/unit/commit/test_commit.py::test_commit[max-mixed_lanes]",
     "dv/tests/test_top_pfc.py::test_incast",
     "dv/tests/test_top_power.py::test_enabled_fraction[min]",
     "dv/unit/commit/test_commit.py::test_commit[default-mixed_lanes]",
     "dv/tests/test_top_stat.py::test_statistics",
+    "dv/tests/test_top_ecn.py::test_marking[",
 )
 
 
