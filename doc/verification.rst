@@ -450,7 +450,7 @@ ready on every output.
        requests and releases answered ``COUNT``, counter sweeps and
        statistic reads under traffic, then every packet released, all
        counters zero and statistic totals
-     - milestone 1 random traffic, DR3
+     - random traffic target, DR3
    * - ``test_random_commits``
      - default, max
      - 12,000 cycles with lossless groups, PFC and marking enabled, and four
@@ -759,7 +759,7 @@ Test plan
        10 crossings occur and a maximum-frame stall is seen. Counters are
        empty after the drain, and statistic reads add up to the model's
        totals with PFC disabled.
-     - milestone 2, DR10, DR13
+     - lossless incast target, DR10, DR13
    * - ``test_directed[refresh_while_stalled]``
      - default
      - a refresh timer expires while the stream is held low. The request
@@ -796,15 +796,16 @@ Test plan
        the first ready cycle, no PFC request follows the reset, and the group
        crosses again once configured.
      - reset in mid-operation
-   * - ``test_marking[instantaneous]``, ``test_marking[ewma]``
+   * - ``test_marking[instantaneous-701-<depth>]``,
+       ``test_marking[ewma-702-<depth>]``
      - default
-     - mark fraction at 9 depths along one four-segment curve over 100,000
-       releases per depth, within 1 percentage point of the curve, checked
+     - mark fraction at 9 depths along one four-segment curve, one test per
+       depth and mode, over 100,000 releases per depth, within 1 percentage point of the curve, checked
        with NumPy. Every mark is compared with the model. The queue is held
        at each depth with two enqueues and two releases of one cell in every
        batch, and in EWMA mode (weight 3) the average settles before the
        count starts.
-     - milestone 3, DR5
+     - marking accuracy target, DR5
    * - ``test_directed[kmin_equals_kmax]``
      - default
      - ``K0`` to ``K4`` equal, releases at depths 42 down to 38 mark exactly
@@ -1746,9 +1747,9 @@ The commit-path unit testbench is built without coverage and adds nothing to
 the figures.
 
 Coverage costs little simulation time, because the Python testbench sets the
-pace. The 450,000-cycle ``test_marking[instantaneous]`` took 777 s with
-coverage and 706 s without (1.10 times), both run side by side on one shared
-machine. Short tests were 1.1 to 1.4 times slower under the same load. The
+pace. The 450,000-cycle instantaneous marking sweep, then one test, took
+777 s with coverage and 706 s without (1.10 times), both run side by side on
+one shared machine. Short tests were 1.1 to 1.4 times slower under the same load. The
 build times with and without coverage have not been compared under equal
 load.
 
