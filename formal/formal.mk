@@ -17,6 +17,8 @@ FORMAL_PROOFS := \
 	bv_adm_enq.rooms \
 	bv_adm_enq.lane0 \
 	bv_adm_enq_window \
+	bv_adm_rooms.helpers \
+	bv_adm_rooms.contract \
 	bv_pfc_xoff \
 	bv_adm_fwd \
 	bv_adm_que \
