@@ -53,6 +53,10 @@ a reserve or a limit below its use is covered.
    * - ``bv_adm_enq_window_formal``
      - bv_adm
      - nothing beyond reset. Every input of bv_adm is free.
+   * - ``bv_adm_rooms_formal``
+     - bv_commit
+     - nothing beyond reset. The checks of bv_adm_enq and bv_adm_rls and the
+       slot totals of bv_acct are cut and left free.
 
 The configuration rule is stated on the counts the harness can see. In every
 cycle, the sum over the groups of ``max(reserve, GR)``, plus
@@ -280,6 +284,15 @@ Proofs
    * - ``bv_adm_enq_window``
      - bv_adm presents bv_adm_enq the operand window of its contract.
      - smtbmc yices, k-induction, depth 2
+   * - ``bv_adm_rooms.helpers``
+     - bv_commit. The S1 and S2 registers of every valid enqueue lane agree
+       with the counters and the limits its batch read.
+     - smtbmc yices, k-induction, depth 2
+   * - ``bv_adm_rooms.contract``
+     - bv_commit. The rooms forwarded to bv_adm_enq equal the limit each
+       batch read less the count it meets in S3, and lanes of one group or
+       queue are given equal rooms. See Operand rooms.
+     - smtbmc bitwuzla, one step under the helpers
    * - ``bv_acct_slots``
      - every update slot of bv_acct carries the whole change of the counter it
        targets.
@@ -409,9 +422,104 @@ when two lanes that share a group or queue are given equal rooms. Saturation
 keeps the bound. A difference above 256 is saturated to 256, which only lowers
 the room, and one below -128 is saturated to -128, which the returns of one
 batch (at most 126 cells) cannot lift above zero. Both conditions are
-properties of bv_adm_operands and bv_acct that no proof covers.
+properties of bv_adm_operands and bv_acct, proven by ``bv_adm_rooms`` (see
+Operand rooms).
 The contract can be instantiated with ``ASSUME`` set at the cut in place of the
 split half.
+
+Operand rooms
+~~~~~~~~~~~~~
+
+``bv_adm_rooms`` proves the two conditions that the charge half of the enqueue
+guarantee needs besides the ``fits`` term. Its statement
+(``formal/bv_adm_rooms_contract.sv``) is made at the ports where
+``bv_commit_acct`` cuts bv_adm_enq. It forms the rooms forwarded past the batch
+in S3 with ``bv_adm_enq_spec``, which gives the rooms the ``fits`` term
+compares the charges with, and compares them with limits and counts that the
+harness keeps itself.
+
+The limit a batch read is the value in the cycle the batch was at S0, which is
+two cycles before S2 and three before S3. For ``GR`` and ``GH`` it is the
+reserve and the headroom limit of the profile that the group select named for
+the lane's group in that cycle, and for ``QR`` the reserve of the queue's
+profile. For ``US`` and ``UH`` it is ``SHARED_POOL_SIZE`` and
+``HDRM_POOL_SIZE`` of that cycle. A limit written later does not change the
+room of a batch already past S0.
+
+The count a batch meets in S3 is taken without wrapping. For a group or queue
+counter it is the counter in the batch's S2 cycle plus the charges and less the
+returns of the batch in S3 that hit it. For a pool it is the pool in the
+batch's S1 cycle plus the changes of the two batches ahead of it. Both equal the
+counter the batch meets in S3 unless one of these updates wraps a counter past
+0 or 63. The two forms differ because the S1 prefetch of bv_acct reads a group
+or queue counter after the update of the batch ahead, wrapped to the counter
+width, while the S1 pool room subtracts that update as a 13-bit delta.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+   * - ``contract``
+     - For every live lane the forwarded ``GR``, ``GH`` and ``QR`` rooms, and
+       when a lane is live the ``US`` and ``UH`` rooms, equal the limit the
+       batch read less the count it meets in S3. Where the S1 window saturated
+       the difference, the room is negative and above that value (below -128),
+       or at least 130 and below it (above 256). When both lanes are live, the
+       pair flags are set exactly when the lanes share a group or queue, and
+       lanes that share one are given equal ``GR`` and ``GH`` rooms, or equal
+       ``QR`` rooms.
+   * - ``helpers``
+     - Each pool equals the harness's unwrapped use modulo 2^6. At S1 every
+       valid lane holds the limits read one cycle ago, the prefetch of bv_acct
+       holds the counters of its group and queue, and the pool rooms are the
+       pool sizes of one cycle ago less the pools. At S2 the ``GR``, ``GH`` and
+       ``QR`` rooms of a valid lane are the limits of two cycles ago less the
+       counters (modulo 2^13), its match bits agree with the group and queue of
+       every effective lane in S3, the pool rooms are the S1 window of the pool
+       sizes less the unwrapped use, and the pair flags agree with the indices
+       of two valid lanes.
+
+The harness ``formal/bv_adm_rooms_formal.sv`` elaborates bv_commit with every
+request and configuration input free and reset in the first cycle only. The
+checks of bv_adm_enq (the verdict reasons and the parts), the count checks and
+returns of bv_adm_rls and the slot totals of bv_acct are cut right after
+elaboration and left free, with no contract assumed in their place. Every
+decision, charge and return can therefore take any value. An admitted lane
+stays live and a release without error stays valid, because the admit bit of
+bv_adm_enq and the fine bit of bv_adm_rls are still formed from the live bit
+and a free check. The proof
+therefore does not rest on the enqueue guarantee it serves. At the formal size a
+group or queue difference lies between -63 and 63 and is never saturated. A
+pool difference can fall below -128 here, because the charges are free.
+
+The ``helpers`` task is 2-inductive with yices. The ``contract`` task assumes
+the helpers and checks the statement in one step with bitwuzla (``mode prove``,
+depth 1), since the helpers tie every register it reads to the counters and the
+limits. A single induction over the helpers and the statement together had not
+finished its first step with yices after 10 minutes, and the ``contract`` task
+with yices in place of bitwuzla timed out at 400 s.
+
+Two faults were put into a copy of the RTL under ``build/`` and run once,
+outside ``make formal``. With the batch in the update slots left out of the S1
+prefetch of ``GH`` in bv_acct, ``helpers`` fails its S2 assertion, in induction
+and in a bounded check from reset at step 5. With bv_adm handing the ``GS``
+charges of the batch in S3 to the ``GH`` forwarding of bv_adm_enq,
+``contract`` fails its room assertion, in one step and in a bounded check from
+reset at step 4.
+
+With ``fits`` this gives the charge half in the form ``bv_commit_acct``
+assumes. A room equal to the exact difference admits a charge only up to the
+limit. A room saturated below -128 is negative, so it admits nothing, and one
+saturated above 256 is below the exact difference and larger than any batch
+can charge. Two lanes of one group or queue that are checked together against
+the room of lane 0 are checked against the room of lane 1 as well. One
+condition is left. The assumed form takes the count from the counter registers
+in S3, which equal the unwrapped counts of this proof only while no counter
+wraps. That is part of the bounds ``bv_commit_acct`` asserts, which are not
+proven. Inside that induction it concerns only cycles before the one the
+guarantee is assumed for. The threshold rooms (``TG - GS`` and ``TQ - QS``) and
+the rooms of the release lanes are not covered.
 
 Request lanes
 ~~~~~~~~~~~~~
@@ -580,6 +688,14 @@ and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
      - PASS
      - 4
      - 7
+   * - ``bv_adm_rooms.helpers``
+     - PASS
+     - 12
+     - 18
+   * - ``bv_adm_rooms.contract``
+     - PASS
+     - 149
+     - 156
 
 The largest ``bv_adm_grp`` tasks are ``hdrm4`` and three of the four ``hdrm6``
 tasks, at 53 to 58 s of process time each.
@@ -589,6 +705,10 @@ The ``bv_adm_enq`` rows come from a later run of only those six proofs, with
 together and 277 s of wall time. In three earlier runs ``lane1`` took 176 to
 245 s of process time.
 
+The ``bv_adm_rooms`` rows come from a run of only its two tasks, with
+``make -j2`` at a load average near 18. In an earlier run on the same machine
+they took 17 and 173 s of process time.
+
 Known issues
 ------------
 
@@ -597,5 +717,7 @@ Known issues
   ``FORMAL_KNOWN`` of ``formal/formal.mk``, runs in every ``make formal`` and
   is reported there, and its result does not fail the target.
 - The charge half of the enqueue guarantee is proven against the forwarded
-  rooms only. That the rooms match the counters of bv_acct is not proven, so
-  ``bv_commit_acct`` still assumes it (see Enqueue decision).
+  rooms (``bv_adm_enq.fits``) and the rooms against counts taken without
+  wrapping (``bv_adm_rooms``). That no counter wraps is part of the unproven
+  bounds of ``bv_commit_acct``, which still assumes the guarantee (see Operand
+  rooms).
