@@ -288,7 +288,7 @@ Proofs
      - bv_commit. The S1 and S2 registers of every valid enqueue lane agree
        with the counters and the limits its batch read.
      - smtbmc yices, k-induction, depth 2
-   * - ``bv_adm_rooms.contract``
+   * - ``bv_adm_rooms.lanes``, ``.pools``, ``.pairs``
      - bv_commit. The rooms forwarded to bv_adm_enq equal the limit each
        batch read less the count it meets in S3, and lanes of one group or
        queue are given equal rooms. See Operand rooms.
@@ -460,15 +460,16 @@ width, while the S1 pool room subtracts that update as a 13-bit delta.
 
    * - Task
      - Property
-   * - ``contract``
-     - For every live lane the forwarded ``GR``, ``GH`` and ``QR`` rooms, and
-       when a lane is live the ``US`` and ``UH`` rooms, equal the limit the
-       batch read less the count it meets in S3. Where the S1 window saturated
-       the difference, the room is negative and above that value (below -128),
-       or at least 130 and below it (above 256). When both lanes are live, the
-       pair flags are set exactly when the lanes share a group or queue, and
-       lanes that share one are given equal ``GR`` and ``GH`` rooms, or equal
-       ``QR`` rooms.
+   * - ``lanes``
+     - For every live lane the forwarded ``GR``, ``GH`` and ``QR`` rooms equal
+       the limit the batch read less the count it meets in S3.
+   * - ``pools``
+     - When a lane is live, the forwarded ``US`` and ``UH`` rooms equal the
+       limit the batch read less the count it meets in S3.
+   * - ``pairs``
+     - When both lanes are live, the pair flags are set exactly when the lanes
+       share a group or queue, and lanes that share one are given equal ``GR``
+       and ``GH`` rooms, or equal ``QR`` rooms.
    * - ``helpers``
      - Each pool equals the harness's unwrapped use modulo 2^6. At S1 every
        valid lane holds the limits read one cycle ago, the prefetch of bv_acct
@@ -479,6 +480,10 @@ width, while the S1 pool room subtracts that update as a 13-bit delta.
        every effective lane in S3, the pool rooms are the S1 window of the pool
        sizes less the unwrapped use, and the pair flags agree with the indices
        of two valid lanes.
+
+Where the S1 window saturated a difference, ``lanes`` and ``pools`` accept a
+room that is negative and above the exact value (a difference below -128), or
+at least 130 and below it (above 256).
 
 The harness ``formal/bv_adm_rooms_formal.sv`` elaborates bv_commit with every
 request and configuration input free and reset in the first cycle only. The
@@ -493,20 +498,21 @@ therefore does not rest on the enqueue guarantee it serves. At the formal size a
 group or queue difference lies between -63 and 63 and is never saturated. A
 pool difference can fall below -128 here, because the charges are free.
 
-The ``helpers`` task is 2-inductive with yices. The ``contract`` task assumes
-the helpers and checks the statement in one step with bitwuzla (``mode prove``,
-depth 1), since the helpers tie every register it reads to the counters and the
-limits. A single induction over the helpers and the statement together had not
-finished its first step with yices after 10 minutes, and the ``contract`` task
-with yices in place of bitwuzla timed out at 400 s.
+The ``helpers`` task is 2-inductive with yices. The other three tasks assume
+the helpers and check their part of the statement in one step with bitwuzla
+(``mode prove``, depth 1), since the helpers tie every register the statement
+reads to the counters and the limits. A single induction over the helpers and
+the statement together had not finished its first step with yices after 10
+minutes. One task for the whole statement took 149 to 173 s of process time
+with bitwuzla, and timed out at 400 s with yices.
 
 Two faults were put into a copy of the RTL under ``build/`` and run once,
 outside ``make formal``. With the batch in the update slots left out of the S1
 prefetch of ``GH`` in bv_acct, ``helpers`` fails its S2 assertion, in induction
 and in a bounded check from reset at step 5. With bv_adm handing the ``GS``
-charges of the batch in S3 to the ``GH`` forwarding of bv_adm_enq,
-``contract`` fails its room assertion, in one step and in a bounded check from
-reset at step 4.
+charges of the batch in S3 to the ``GH`` forwarding of bv_adm_enq, ``lanes``
+and ``pools`` fail, in one step and in a bounded check from reset at step 4.
+No fault was run against ``pairs``.
 
 With ``fits`` this gives the charge half in the form ``bv_commit_acct``
 assumes. A room equal to the exact difference admits a charge only up to the
@@ -589,7 +595,8 @@ enqueue guarantee is checked in simulation by ``a_formal_enqueue_split`` and
 Results
 -------
 
-The figures below, except those of ``bv_adm_enq``, come from one run of
+The figures below, except those of ``bv_adm_enq`` and ``bv_adm_rooms``, come
+from one run of
 ``taskset -c 0,1 make formal`` on a machine whose eight cores were shared with
 other jobs at a load average near 28, so the wall times are longer than on two
 idle cores. Process time is the
@@ -690,12 +697,20 @@ and failed on the time-out of ``bv_commit_acct.prove``. The passing proofs used
      - 7
    * - ``bv_adm_rooms.helpers``
      - PASS
-     - 12
-     - 18
-   * - ``bv_adm_rooms.contract``
+     - 11
+     - 14
+   * - ``bv_adm_rooms.lanes``
      - PASS
-     - 149
-     - 156
+     - 29
+     - 39
+   * - ``bv_adm_rooms.pools``
+     - PASS
+     - 32
+     - 40
+   * - ``bv_adm_rooms.pairs``
+     - PASS
+     - 5
+     - 6
 
 The largest ``bv_adm_grp`` tasks are ``hdrm4`` and three of the four ``hdrm6``
 tasks, at 53 to 58 s of process time each.
@@ -705,9 +720,9 @@ The ``bv_adm_enq`` rows come from a later run of only those six proofs, with
 together and 277 s of wall time. In three earlier runs ``lane1`` took 176 to
 245 s of process time.
 
-The ``bv_adm_rooms`` rows come from a run of only its two tasks, with
-``make -j2`` at a load average near 18. In an earlier run on the same machine
-they took 17 and 173 s of process time.
+The ``bv_adm_rooms`` rows come from a run of only its four tasks, with
+``make -j2`` at a load average near 17. They used 77 s of process time together
+and 55 s of wall time.
 
 Known issues
 ------------

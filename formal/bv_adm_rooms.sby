@@ -1,20 +1,24 @@
 [tasks]
 helpers
-contract
+lanes
+pools
+pairs
 
 [options]
 mode prove
 helpers: depth 2
-contract: depth 1
+~helpers: depth 1
 
 [engines]
 helpers: smtbmc yices
-contract: smtbmc bitwuzla
+~helpers: smtbmc bitwuzla
 
 [script]
 read_verilog bv_clk_gate_open.v
 helpers: read_slang --blackboxed-module bv_clk_gate --top bv_adm_rooms_formal -I rtl/include -f rtl/commit.f bv_adm_enq_spec.sv bv_adm_rooms_contract.sv bv_adm_rooms_formal.sv
-contract: read_slang -D ROOMS_CONTRACT --blackboxed-module bv_clk_gate --top bv_adm_rooms_formal -I rtl/include -f rtl/commit.f bv_adm_enq_spec.sv bv_adm_rooms_contract.sv bv_adm_rooms_formal.sv
+lanes: read_slang -D ROOMS_CONTRACT=0 --blackboxed-module bv_clk_gate --top bv_adm_rooms_formal -I rtl/include -f rtl/commit.f bv_adm_enq_spec.sv bv_adm_rooms_contract.sv bv_adm_rooms_formal.sv
+pools: read_slang -D ROOMS_CONTRACT=1 --blackboxed-module bv_clk_gate --top bv_adm_rooms_formal -I rtl/include -f rtl/commit.f bv_adm_enq_spec.sv bv_adm_rooms_contract.sv bv_adm_rooms_formal.sv
+pairs: read_slang -D ROOMS_CONTRACT=2 --blackboxed-module bv_clk_gate --top bv_adm_rooms_formal -I rtl/include -f rtl/commit.f bv_adm_enq_spec.sv bv_adm_rooms_contract.sv bv_adm_rooms_formal.sv
 hierarchy -top bv_adm_rooms_formal
 proc
 cutpoint w:u_commit.u_adm.u_enq.reason0 w:u_commit.u_adm.u_enq.reason1

@@ -1,6 +1,7 @@
 module bv_adm_rooms_contract #(
     parameter ROOM_W = 13,
-    parameter ASSUME = 0
+    parameter ASSUME = 0,
+    parameter TERM   = -1
 ) (
     enq_live_s2,
     enq_grp_s2,
@@ -151,11 +152,13 @@ module bv_adm_rooms_contract #(
   endfunction
 
   reg rooms_match;
+  reg pools_match;
   reg pairs_match;
 
   always @(*) begin
-    rooms_match = enq_live_s2 == 2'b00 || (agrees(spec_room_us, limit_us, count_us) &&
+    pools_match = enq_live_s2 == 2'b00 || (agrees(spec_room_us, limit_us, count_us) &&
         agrees(spec_room_uh, limit_uh, count_uh));
+    rooms_match = 1'b1;
     for (int lane = 0; lane < 2; lane++) begin
       rooms_match = rooms_match && (!enq_live_s2[lane] || (agrees(
           spec_room_gr[VAL_W*lane+:VAL_W], limit_gr[CNT_W*lane+:CNT_W], count_gr[VAL_W*lane+:VAL_W]
@@ -180,12 +183,13 @@ module bv_adm_rooms_contract #(
   generate
     if (ASSUME) begin : g_assume
       always @(*) begin
-        assume (rooms_match && pairs_match);
+        assume (rooms_match && pools_match && pairs_match);
       end
     end else begin : g_assert
       always @(*) begin
-        assert (rooms_match);
-        assert (pairs_match);
+        assert (!(TERM < 0 || TERM == 0) || rooms_match);
+        assert (!(TERM < 0 || TERM == 1) || pools_match);
+        assert (!(TERM < 0 || TERM == 2) || pairs_match);
       end
     end
   endgenerate

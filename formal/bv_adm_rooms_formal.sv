@@ -331,12 +331,13 @@ module bv_adm_rooms_formal (
     end
   end
 
-  // The helpers are proven by induction in their own task and assumed in the task that
-  // checks the contract, which then needs no state.
+  // The helpers are proven by induction in their own task and assumed in the tasks that
+  // check the contract, which then need no state.
 `ifdef ROOMS_CONTRACT
   bv_adm_rooms_contract #(
       .ROOM_W(ROOM_W),
-      .ASSUME(0)
+      .ASSUME(0),
+      .TERM  (`ROOMS_CONTRACT)
   ) u_rooms (
       .enq_live_s2     (enq_live_s2),
       .enq_grp_s2      (enq_grp_s2),

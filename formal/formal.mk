@@ -14,11 +14,13 @@ FORMAL_PROOFS := \
 	bv_adm_rls \
 	bv_adm_enq.fits \
 	bv_adm_enq.split \
+	bv_adm_rooms.pools \
+	bv_adm_rooms.lanes \
 	bv_adm_enq.rooms \
 	bv_adm_enq.lane0 \
-	bv_adm_enq_window \
 	bv_adm_rooms.helpers \
-	bv_adm_rooms.contract \
+	bv_adm_rooms.pairs \
+	bv_adm_enq_window \
 	bv_pfc_xoff \
 	bv_adm_fwd \
 	bv_adm_que \
