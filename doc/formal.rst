@@ -587,8 +587,9 @@ compiled into every top-level Verilator test build.
        ``a_ready_held``
 
 The simulation twins keep every request in flight rather than one picked
-request. The helper assertions, the contracts of the leaf and decision blocks
-and the operand window of ``bv_adm_enq_window`` have no concurrent twin. The
+request. The helper assertions, the contracts of the leaf and decision blocks,
+the operand window of ``bv_adm_enq_window`` and the operand rooms of
+``bv_adm_rooms`` have no concurrent twin. The
 enqueue guarantee is checked in simulation by ``a_formal_enqueue_split`` and
 ``a_formal_enqueue_fits``.
 
