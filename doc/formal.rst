@@ -481,9 +481,11 @@ width, while the S1 pool room subtracts that update as a 13-bit delta.
        sizes less the unwrapped use, and the pair flags agree with the indices
        of two valid lanes.
 
-Where the S1 window saturated a difference, ``lanes`` and ``pools`` accept a
-room that is negative and above the exact value (a difference below -128), or
-at least 130 and below it (above 256).
+In place of equality, ``lanes`` and ``pools`` also accept a room that is
+negative and above the exact value, or at least 130 and below it. These are the
+rooms that a difference saturated by the S1 window below -128 or above 256
+leads to, and both lie on the safe side. The tasks do not check that they occur
+only after saturation.
 
 The harness ``formal/bv_adm_rooms_formal.sv`` elaborates bv_commit with every
 request and configuration input free and reset in the first cycle only. The
