@@ -495,10 +495,10 @@ elaboration and left free, with no contract assumed in their place. Every
 decision, charge and return can therefore take any value. An admitted lane
 stays live and a release without error stays valid, because the admit bit of
 bv_adm_enq and the fine bit of bv_adm_rls are still formed from the live bit
-and a free check. The proof
-therefore does not rest on the enqueue guarantee it serves. At the formal size a
-group or queue difference lies between -63 and 63 and is never saturated. A
-pool difference can fall below -128 here, because the charges are free.
+and a free check. The proof therefore does not rest on the enqueue guarantee it
+serves. At the formal size a group or queue difference lies between -63 and 63
+and is never saturated. With free charges a pool difference lies between -189
+and 189, so the statement also meets pool rooms saturated at -128.
 
 The ``helpers`` task is 2-inductive with yices. The other three tasks assume
 the helpers and check their part of the statement in one step with bitwuzla
@@ -525,8 +525,8 @@ the room of lane 0 are checked against the room of lane 1 as well. One
 condition is left. The assumed form takes the count from the counter registers
 in S3, which equal the unwrapped counts of this proof only while no counter
 wraps. That is part of the bounds ``bv_commit_acct`` asserts, which are not
-proven. Inside that induction it concerns only cycles before the one the
-guarantee is assumed for. The threshold rooms (``TG - GS`` and ``TQ - QS``) and
+proven. Inside that induction it concerns the counters up to the cycle the
+guarantee is assumed for, which the induction hypothesis already covers. The threshold rooms (``TG - GS`` and ``TQ - QS``) and
 the rooms of the release lanes are not covered.
 
 Request lanes
