@@ -516,6 +516,11 @@ charges of the batch in S3 to the ``GH`` forwarding of bv_adm_enq, ``lanes``
 and ``pools`` fail, in one step and in a bounded check from reset at step 4.
 No fault was run against ``pairs``.
 
+The twins in ``bv_formal_rooms_props`` state the same three parts at every
+build size, where group and queue rooms do saturate. With them compiled in,
+``test_config_traffic`` passed in its ``sizes`` runs on the all-minimum and
+default builds. No fault was run against the twins.
+
 With ``fits`` this gives the charge half in the form ``bv_commit_acct``
 assumes. A room equal to the exact difference admits a charge only up to the
 limit. A room saturated below -128 is negative, so it admits nothing, and one
@@ -582,6 +587,10 @@ compiled into every top-level Verilator test build.
        ``a_formal_release_rejected_whole``, ``a_formal_drop_charges_nothing``,
        and for the assumed enqueue guarantee ``a_formal_enqueue_split`` and
        ``a_formal_enqueue_fits``
+   * - ``bv_adm_rooms``
+     - ``bv_formal_rooms_props``, bv_commit
+     - ``a_formal_rooms_lanes``, ``a_formal_rooms_pools``,
+       ``a_formal_rooms_pairs``
    * - ``bv_top_lanes``
      - ``bv_formal_lane_props``, bv_top, one instance per lane
      - ``a_answer_has_request``, ``a_in_flight_window``,
@@ -589,9 +598,8 @@ compiled into every top-level Verilator test build.
        ``a_ready_held``
 
 The simulation twins keep every request in flight rather than one picked
-request. The helper assertions, the contracts of the leaf and decision blocks,
-the operand window of ``bv_adm_enq_window`` and the operand rooms of
-``bv_adm_rooms`` have no concurrent twin. The
+request. The helper assertions, the contracts of the leaf and decision blocks
+and the operand window of ``bv_adm_enq_window`` have no concurrent twin. The
 enqueue guarantee is checked in simulation by ``a_formal_enqueue_split`` and
 ``a_formal_enqueue_fits``.
 
