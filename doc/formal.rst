@@ -517,9 +517,13 @@ and ``pools`` fail, in one step and in a bounded check from reset at step 4.
 No fault was run against ``pairs``.
 
 The twins in ``bv_formal_rooms_props`` state the same three parts at every
-build size, where group and queue rooms do saturate. With them compiled in,
+build size, where group and queue rooms do saturate. They forward the rooms
+with the fields bv_adm_enq receives and take the counts from the fields the
+counters receive, as the proof does. With them compiled in,
 ``test_config_traffic`` passed in its ``sizes`` runs on the all-minimum and
-default builds. No fault was run against the twins.
+default builds. On the copy of the RTL with the ``GS`` charges handed to the
+``GH`` forwarding, the all-minimum run failed on ``a_formal_rooms_pools`` at
+737 ns, before the scoreboard's first mismatch.
 
 With ``fits`` this gives the charge half in the form ``bv_commit_acct``
 assumes. A room equal to the exact difference admits a charge only up to the

@@ -42,7 +42,17 @@ module bv_formal_rooms_props #(
     enq_grp_match_s2,
     enq_que_match_s2,
     enq_same_grp_s2,
-    enq_same_que_s2
+    enq_same_que_s2,
+    prev_enq_eff,
+    prev_enq_gr,
+    prev_enq_gs,
+    prev_enq_gh,
+    prev_enq_qr,
+    prev_rel_eff,
+    prev_rel_gr,
+    prev_rel_gs,
+    prev_rel_gh,
+    prev_rel_qr
 );
 
   // shared include, most of its constants belong to other units
@@ -99,6 +109,16 @@ module bv_formal_rooms_props #(
   input wire [7:0] enq_que_match_s2;
   input wire enq_same_grp_s2;
   input wire enq_same_que_s2;
+  input wire [1:0] prev_enq_eff;
+  input wire [2*LEN_W-1:0] prev_enq_gr;
+  input wire [2*LEN_W-1:0] prev_enq_gs;
+  input wire [2*LEN_W-1:0] prev_enq_gh;
+  input wire [2*LEN_W-1:0] prev_enq_qr;
+  input wire [1:0] prev_rel_eff;
+  input wire [2*LEN_W-1:0] prev_rel_gr;
+  input wire [2*LEN_W-1:0] prev_rel_gs;
+  input wire [2*LEN_W-1:0] prev_rel_gh;
+  input wire [2*LEN_W-1:0] prev_rel_qr;
 
   function automatic [VAL_W-1:0] wide;
     input [CNT_W-1:0] value;
@@ -157,6 +177,13 @@ module bv_formal_rooms_props #(
   wire [NUM_SLOTS*LEN_W-1:0] slot_gh = {adm_rel_gh_s3, adm_enq_gh_s3};
   wire [NUM_SLOTS*LEN_W-1:0] slot_qr = {adm_rel_qr_s3, adm_enq_qr_s3};
 
+  // the same batch as bv_adm_enq receives it for forwarding
+  wire [NUM_SLOTS-1:0] prev_eff = {prev_rel_eff, prev_enq_eff};
+  wire [NUM_SLOTS*LEN_W-1:0] prev_gr = {prev_rel_gr, prev_enq_gr};
+  wire [NUM_SLOTS*LEN_W-1:0] prev_gs = {prev_rel_gs, prev_enq_gs};
+  wire [NUM_SLOTS*LEN_W-1:0] prev_gh = {prev_rel_gh, prev_enq_gh};
+  wire [NUM_SLOTS*LEN_W-1:0] prev_qr = {prev_rel_qr, prev_enq_qr};
+
   // charges less returns of the slots that hit, without wrapping
   function automatic [VAL_W-1:0] change;
     input [NUM_SLOTS-1:0] hit;
@@ -185,7 +212,7 @@ module bv_formal_rooms_props #(
     end
   endfunction
 
-  // room plus the returns and less the charges of the batch in S3 that its match bits name
+  // room plus the returns and less the charges of the batch that its match bits name
   function automatic [VAL_W-1:0] forward;
     input [ROOM_W-1:0] room;
     input [NUM_SLOTS-1:0] hit;
@@ -228,8 +255,8 @@ module bv_formal_rooms_props #(
   reg pairs_agree;
 
   always @(*) begin
-    room_us = forward(pool_room_us_s2, slot_eff, slot_gs);
-    room_uh = forward(pool_room_uh_s2, slot_eff, slot_gh);
+    room_us = forward(pool_room_us_s2, prev_eff, prev_gs);
+    room_uh = forward(pool_room_uh_s2, prev_eff, prev_gh);
     pools_agree = enq_live_s2 == 2'b00 || (agrees(
         room_us, shared_size_s2, carried_us + change(slot_eff, slot_gs)
     ) && agrees(
@@ -240,13 +267,13 @@ module bv_formal_rooms_props #(
     profile = {PROF_SEL_W{1'b0}};
     for (int lane = 0; lane < 2; lane++) begin
       room_gr[lane] = forward(
-          enq_room_gr_s2[ROOM_W*lane+:ROOM_W], enq_grp_match_s2[4*lane+:4] & slot_eff, slot_gr
+          enq_room_gr_s2[ROOM_W*lane+:ROOM_W], enq_grp_match_s2[4*lane+:4] & prev_eff, prev_gr
       );
       room_gh[lane] = forward(
-          enq_room_gh_s2[ROOM_W*lane+:ROOM_W], enq_grp_match_s2[4*lane+:4] & slot_eff, slot_gh
+          enq_room_gh_s2[ROOM_W*lane+:ROOM_W], enq_grp_match_s2[4*lane+:4] & prev_eff, prev_gh
       );
       room_qr[lane] = forward(
-          enq_room_qr_s2[ROOM_W*lane+:ROOM_W], enq_que_match_s2[4*lane+:4] & slot_eff, slot_qr
+          enq_room_qr_s2[ROOM_W*lane+:ROOM_W], enq_que_match_s2[4*lane+:4] & prev_eff, prev_qr
       );
       if (enq_live_s2[lane]) begin
         profile = gsel_s2[PROF_SEL_W*enq_grp_s2[GIDX_W*lane+:GIDX_W]+:PROF_SEL_W];
@@ -347,5 +374,15 @@ bind bv_commit bv_formal_rooms_props #(
     .enq_grp_match_s2    (u_adm.enq_grp_match_s2),
     .enq_que_match_s2    (u_adm.enq_que_match_s2),
     .enq_same_grp_s2     (u_adm.enq_same_grp_s2),
-    .enq_same_que_s2     (u_adm.enq_same_que_s2)
+    .enq_same_que_s2     (u_adm.enq_same_que_s2),
+    .prev_enq_eff        (u_adm.u_enq.prev_enq_eff),
+    .prev_enq_gr         (u_adm.u_enq.prev_enq_gr),
+    .prev_enq_gs         (u_adm.u_enq.prev_enq_gs),
+    .prev_enq_gh         (u_adm.u_enq.prev_enq_gh),
+    .prev_enq_qr         (u_adm.u_enq.prev_enq_qr),
+    .prev_rel_eff        (u_adm.u_enq.prev_rel_eff),
+    .prev_rel_gr         (u_adm.u_enq.prev_rel_gr),
+    .prev_rel_gs         (u_adm.u_enq.prev_rel_gs),
+    .prev_rel_gh         (u_adm.u_enq.prev_rel_gh),
+    .prev_rel_qr         (u_adm.u_enq.prev_rel_qr)
 );
