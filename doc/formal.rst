@@ -59,6 +59,10 @@ a reserve or a limit below its use is covered.
    * - ``bv_adm_enq_window_formal``
      - bv_adm
      - nothing beyond reset. Every input of bv_adm is free.
+   * - ``bv_adm_rooms_formal``
+     - bv_commit
+     - nothing beyond reset. The checks of bv_adm_enq and bv_adm_rls and the
+       slot totals of bv_acct are cut and left free.
 
 The configuration rule is stated on the counts the harness can see. In every
 cycle, the sum over the groups of ``max(reserve, GR)``, plus
@@ -297,6 +301,15 @@ Proofs
    * - ``bv_adm_enq_window``
      - bv_adm presents bv_adm_enq the operand window of its contract.
      - smtbmc yices, k-induction, depth 2
+   * - ``bv_adm_rooms.helpers``
+     - bv_commit. The S1 and S2 registers of every valid enqueue lane agree
+       with the counters and the limits its batch read.
+     - smtbmc yices, k-induction, depth 2
+   * - ``bv_adm_rooms.lanes``, ``.pools``, ``.pairs``
+     - bv_commit. The rooms forwarded to bv_adm_enq equal the limit each
+       batch read less the count it meets in S3, and lanes of one group or
+       queue are given equal rooms. See Operand rooms.
+     - smtbmc bitwuzla, one step under the helpers
    * - ``bv_acct_slots``
      - every update slot of bv_acct carries the whole change of the counter it
        targets.
@@ -516,9 +529,121 @@ when two lanes that share a group or queue are given equal rooms. Saturation
 keeps the bound. A difference above 256 is saturated to 256, which only lowers
 the room, and one below -128 is saturated to -128, which the returns of one
 batch (at most 126 cells) cannot lift above zero. Both conditions are
-properties of bv_adm_operands and bv_acct that no proof covers.
+properties of bv_adm_operands and bv_acct, proven by ``bv_adm_rooms`` (see
+Operand rooms).
 The contract can be instantiated with ``ASSUME`` set at the cut in place of the
 split half.
+
+Operand rooms
+~~~~~~~~~~~~~
+
+``bv_adm_rooms`` proves the two conditions that the charge half of the enqueue
+guarantee needs besides the ``fits`` term. Its statement
+(``formal/bv_adm_rooms_contract.sv``) is made at the ports where
+``bv_commit_acct`` cuts bv_adm_enq. It forms the rooms forwarded past the batch
+in S3 with ``bv_adm_enq_spec``, which gives the rooms the ``fits`` term
+compares the charges with, and compares them with limits and counts that the
+harness keeps itself.
+
+The limit a batch read is the value in the cycle the batch was at S0, which is
+two cycles before S2 and three before S3. For ``GR`` and ``GH`` it is the
+reserve and the headroom limit of the profile that the group select named for
+the lane's group in that cycle, and for ``QR`` the reserve of the queue's
+profile. For ``US`` and ``UH`` it is ``SHARED_POOL_SIZE`` and
+``HDRM_POOL_SIZE`` of that cycle. A limit written later does not change the
+room of a batch already past S0.
+
+The count a batch meets in S3 is taken without wrapping. For a group or queue
+counter it is the counter in the batch's S2 cycle plus the charges and less the
+returns of the batch in S3 that hit it. For a pool it is the pool in the
+batch's S1 cycle plus the changes of the two batches ahead of it. Both equal the
+counter the batch meets in S3 unless one of these updates wraps a counter past
+0 or 63. The two forms differ because the S1 prefetch of bv_acct reads a group
+or queue counter after the update of the batch ahead, wrapped to the counter
+width, while the S1 pool room subtracts that update as a 13-bit delta.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+   * - ``lanes``
+     - For every live lane the forwarded ``GR``, ``GH`` and ``QR`` rooms equal
+       the limit the batch read less the count it meets in S3.
+   * - ``pools``
+     - When a lane is live, the forwarded ``US`` and ``UH`` rooms equal the
+       limit the batch read less the count it meets in S3.
+   * - ``pairs``
+     - When both lanes are live, the pair flags are set exactly when the lanes
+       share a group or queue, and lanes that share one are given equal ``GR``
+       and ``GH`` rooms, or equal ``QR`` rooms.
+   * - ``helpers``
+     - Each pool equals the harness's unwrapped use modulo 2^6. At S1 every
+       valid lane holds the limits read one cycle ago, the prefetch of bv_acct
+       holds the counters of its group and queue, and the pool rooms are the
+       pool sizes of one cycle ago less the pools. At S2 the ``GR``, ``GH`` and
+       ``QR`` rooms of a valid lane are the limits of two cycles ago less the
+       counters (modulo 2^13), its match bits agree with the group and queue of
+       every effective lane in S3, the pool rooms are the S1 window of the pool
+       sizes less the unwrapped use, and the pair flags agree with the indices
+       of two valid lanes.
+
+In place of equality, ``lanes`` and ``pools`` also accept a room that is
+negative and above the exact value, or at least 130 and below it. These are the
+rooms that a difference saturated by the S1 window below -128 or above 256
+leads to, and both lie on the safe side. The tasks do not check that they occur
+only after saturation.
+
+The harness ``formal/bv_adm_rooms_formal.sv`` elaborates bv_commit with every
+request and configuration input free and reset in the first cycle only. The
+checks of bv_adm_enq (the verdict reasons and the parts), the count checks and
+returns of bv_adm_rls and the slot totals of bv_acct are cut right after
+elaboration and left free, with no contract assumed in their place. Every
+decision, charge and return can therefore take any value. An admitted lane
+stays live and a release without error stays valid, because the admit bit of
+bv_adm_enq and the fine bit of bv_adm_rls are still formed from the live bit
+and a free check. The proof therefore does not rest on the enqueue guarantee it
+serves. At the formal size a group or queue difference lies between -63 and 63
+and is never saturated. With free charges a pool difference lies between -189
+and 189, so the statement also meets pool rooms saturated at -128.
+
+The ``helpers`` task is 2-inductive with yices. The other three tasks assume
+the helpers and check their part of the statement in one step with bitwuzla
+(``mode prove``, depth 1), since the helpers tie every register the statement
+reads to the counters and the limits. A single induction over the helpers and
+the statement together had not finished its first step with yices after 10
+minutes. One task for the whole statement took 149 to 173 s of process time
+with bitwuzla, and timed out at 400 s with yices.
+
+Two faults were put into a copy of the RTL under ``build/`` and run once,
+outside ``make formal``. With the batch in the update slots left out of the S1
+prefetch of ``GH`` in bv_acct, ``helpers`` fails its S2 assertion, in induction
+and in a bounded check from reset at step 5. With bv_adm handing the ``GS``
+charges of the batch in S3 to the ``GH`` forwarding of bv_adm_enq, ``lanes``
+and ``pools`` fail, in one step and in a bounded check from reset at step 4.
+No fault was run against ``pairs``.
+
+The twins in ``bv_formal_rooms_props`` state the same three parts at every
+build size, where group and queue rooms do saturate. They forward the rooms
+with the fields bv_adm_enq receives and take the counts from the fields the
+counters receive, as the proof does. With them compiled in,
+``test_config_traffic`` passed in its ``sizes`` runs on the all-minimum and
+default builds. On the copy of the RTL with the ``GS`` charges handed to the
+``GH`` forwarding, the all-minimum run failed on ``a_formal_rooms_pools`` at
+737 ns, before the scoreboard's first mismatch.
+
+With ``fits`` this gives the charge half in the form ``bv_commit_acct``
+assumes. A room equal to the exact difference admits a charge only up to the
+limit. A room saturated below -128 is negative, so it admits nothing, and one
+saturated above 256 is below the exact difference and larger than any batch
+can charge. Two lanes of one group or queue that are checked together against
+the room of lane 0 are checked against the room of lane 1 as well. One
+condition is left. The assumed form takes the count from the counter registers
+in S3, which equal the unwrapped counts of this proof only while no counter
+wraps. That is part of the bounds ``bv_commit_acct`` asserts, which are not
+proven. Inside that induction it concerns the counters up to the cycle the
+guarantee is assumed for, which the induction hypothesis already covers. The threshold rooms (``TG - GS`` and ``TQ - QS``) and
+the rooms of the release lanes are not covered.
 
 Request lanes
 ~~~~~~~~~~~~~
@@ -576,6 +701,10 @@ compiled into every top-level Verilator test build.
      - ``a_formal_returns_covered``, ``a_formal_release_rejected_whole``,
        ``a_formal_drop_charges_nothing``, and for the enqueue lanes of the
        batch split ``a_formal_enqueue_split``
+   * - ``bv_adm_rooms``
+     - ``bv_formal_rooms_props``, bv_commit
+     - ``a_formal_rooms_lanes``, ``a_formal_rooms_pools``,
+       ``a_formal_rooms_pairs``
    * - ``bv_top_lanes``
      - ``bv_formal_lane_props``, bv_top, one instance per lane
      - ``a_answer_has_request``, ``a_in_flight_window``,
@@ -590,8 +719,8 @@ port fields and reset term of the batch contract have no concurrent twin.
 Results
 -------
 
-The figures of the first table, except those of ``bv_adm_enq``, come from one run of ``taskset -c 0,1 make
-formal`` on a machine whose eight cores were shared with other jobs at a load
+The figures of the first table, except those of ``bv_adm_enq`` and ``bv_adm_rooms``,
+come from one run of ``taskset -c 0,1 make formal`` on a machine whose eight cores were shared with other jobs at a load
 average near 28, so the wall times are longer than on two idle cores. Process
 time is the CPU time SymbiYosys reports for the proof's own processes. That run
 took 721 s, and its passing proofs used 400 s of process time together. It
@@ -685,6 +814,22 @@ table.
      - PASS
      - 4
      - 7
+   * - ``bv_adm_rooms.helpers``
+     - PASS
+     - 11
+     - 14
+   * - ``bv_adm_rooms.lanes``
+     - PASS
+     - 29
+     - 39
+   * - ``bv_adm_rooms.pools``
+     - PASS
+     - 32
+     - 40
+   * - ``bv_adm_rooms.pairs``
+     - PASS
+     - 5
+     - 6
 
 The largest ``bv_adm_grp`` tasks are ``hdrm4`` and three of the four ``hdrm6``
 tasks, at 53 to 58 s of process time each.
@@ -741,6 +886,10 @@ The largest ``bv_acct_update`` tasks are the five group and queue counter
 matches, at 23 to 28 s of process time each, and the port match at 13 s. Every
 other task takes 8 s or less.
 
+The ``bv_adm_rooms`` rows come from a run of only its four tasks, with
+``make -j2`` at a load average near 17. They used 77 s of process time together
+and 55 s of wall time.
+
 Known issues
 ------------
 
@@ -753,5 +902,7 @@ Known issues
   every ``make formal`` and is reported there, and its result does not fail
   the target.
 - The charge half of the enqueue guarantee is proven against the forwarded
-  rooms only. That the rooms match the counters of bv_acct is not proven, so
-  ``bv_acct_update`` still assumes it (see Enqueue decision).
+  rooms (``bv_adm_enq.fits``) and the rooms against counts taken without
+  wrapping (``bv_adm_rooms``). That no counter wraps rests on the counter bounds,
+  which are proven only for batches that meet the batch contract, so
+  ``bv_acct_update`` still assumes the charge half (see Operand rooms).
