@@ -121,10 +121,13 @@ its reason.
   `a_formal_returns_covered` in every test.
 - The enqueue decision (`bv_adm_enq`) is proven to split every admitted
   packet exactly and to charge no more than the rooms it is given, on both
-  lanes and with the first lane forwarded into the second. That those rooms
-  equal each limit less the count that the batch meets at S3 is not proven,
-  so the commit-path proof still assumes that part of the guarantee. The
-  bound checkers assert it in every simulation.
+  lanes and with the first lane forwarded into the second, and those rooms are
+  proven to equal each limit less the count that the batch meets at S3
+  (`bv_adm_rooms`), with that count taken without wrapping. That no counter
+  wraps rests on the counter bounds, which are proven only for batches that
+  meet the batch contract, so the charge half of the enqueue guarantee is
+  still assumed by `bv_acct_update`. The bound checkers assert it in every
+  simulation.
 - The layout was started on the RTL as it stood before bv_commit, bv_top,
   bv_csr, bv_pfc and the statistics bank were put behind clock gates, and the
   clock-gated RTL has not been laid out. Of the units, bv_csr (WC setup
