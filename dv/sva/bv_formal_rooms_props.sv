@@ -306,18 +306,23 @@ module bv_formal_rooms_props #(
         (!enq_same_que_s2 || room_qr[0] == room_qr[1]));
   end
 
-  // the history fills two cycles after reset, before any batch reaches S2
+  // the history fills two cycles after reset, before any batch reaches S2.
+  // flops start random in simulation, so nothing is checked before a reset.
+  reg reset_seen;
   reg [1:0] lag_filled;
+
+  initial reset_seen = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      reset_seen <= 1'b1;
       lag_filled <= 2'd0;
     end else if (lag_filled != CFG_LAG) begin
       lag_filled <= lag_filled + 1'b1;
     end
   end
 
-  wire live = rst_n && lag_filled == CFG_LAG;
+  wire live = rst_n && reset_seen && lag_filled == CFG_LAG;
 
   a_formal_rooms_lanes :
   assert property (@(posedge clk) disable iff (!live) lanes_agree);
