@@ -148,10 +148,16 @@ Synthesis
 ``make synth`` takes the default build through the synthesis step of the
 OpenROAD flow (``syn/config.mk``, ``syn/constraint.sdc``) and times the netlist
 with OpenSTA at the WC corner. The reset tree is still unbuffered at this point,
-so recovery and removal checks are turned off and only data pins are timed. The
-target prints the worst setup slack and the cell count, writes the ten worst
-paths to ``synth_setup_wc.rpt``, and fails on negative slack or when no
-register is clocked by ``clk_core``.
+so recovery and removal checks are turned off and only data pins are timed.
+The synchronized reset also reaches the reset term of every clock enable, and
+before placement that net is one inverter driving thousands of loads, which
+puts about 60 ns on each of its paths. The paths from the two registers of
+``bv_rst_sync`` are therefore written to ``synth_reset_wc.rpt``, their slack is
+printed, and they are then left out of the figure. They are timed in the
+layout of each unit, where the reset port is an input like any other and is
+buffered by the flow. The target prints the worst setup slack and the cell
+count, writes the ten worst paths to ``synth_setup_wc.rpt``, and fails on
+negative slack or when no register is clocked by ``clk_core``.
 
 The flow flattens the design at the start of synthesis (``synth -flatten``),
 so the timed netlist has no unit boundaries left. ``SYNTH_HIERARCHICAL=1``
@@ -173,10 +179,11 @@ if that report is missing, if a unit is not found, or if a unit still holds a
 submodule. No logic is optimized across a kept boundary, so the sum of the
 units can differ from the flat count.
 
-One run of ``make synth`` on the default build gave the figures below. The
-flat netlist had a worst setup slack of +910.6 ps at WC and 16,988 registers on
-``clk_core``. The second synthesis run took about 25 minutes on 8 shared cores,
-most of it in abc.
+One run of ``make synth`` on the default build, on the clock-gated RTL, gave
+the figures below. The flat netlist had a worst setup slack of +903.8 ps at WC
+without the paths from the reset synchronizer (-58,939.8 ps with them,
+unbuffered) and 16,981 registers on ``clk_core``. Each synthesis run took about
+25 minutes on two cores shared with a layout.
 
 .. list-table:: Cells by unit, default build (areas in square micrometres)
    :header-rows: 1
@@ -185,32 +192,32 @@ most of it in abc.
      - Cells
      - Area
    * - ``u_commit``
-     - 74,527
-     - 8,826.3
+     - 75,252
+     - 8,926.1
    * - ``u_csr``
-     - 24,872
-     - 3,184.5
+     - 25,588
+     - 3,233.8
    * - ``u_pfc``
-     - 23,777
-     - 2,473.1
+     - 23,557
+     - 2,526.0
    * - ``u_ecn``
-     - 20,732
-     - 2,649.4
+     - 21,157
+     - 2,674.4
    * - ``u_stat``
-     - 28,793
-     - 4,387.3
+     - 31,079
+     - 4,448.8
    * - ``u_pwr``
-     - 572
-     - 60.0
+     - 981
+     - 96.8
    * - ``bv_top`` own logic
-     - 3,681
-     - 537.2
+     - 3,779
+     - 546.8
    * - sum with the units kept
-     - 176,954
-     - 22,117.7
+     - 181,393
+     - 22,452.7
    * - flat netlist, as timed
-     - 173,746
-     - 21,719.9
+     - 174,823
+     - 21,825.0
 
 Place and route
 ---------------
