@@ -100,7 +100,7 @@ by the make target named beside it.
 | line and branch coverage of rtl/ | 90% each, every cover point hit | 100% of lines (555), 99.8% of branches (445 of 446, with 4 saturation arms excluded), all 43 cover points hit | `make coverage` |
 | formal proofs | conservation, no underflow, XOFF, one answer per request | bv_pfc XOFF and hysteresis unbounded (abc pdr), one answer per request in order and on time for every bv_top lane (k-induction, depth 3), readiness after reset (bounded, depth 30) and the admission leaf blocks all pass; the commit-path conservation and no-underflow proof times out (see known issues) | `make formal` |
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 run against their killing test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
-| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +910.6 ps, 173,746 cells, 16,988 registers, measured on the RTL before the clock gating of bv_commit, bv_top, bv_csr and bv_pfc (see known issues) | `make synth` |
+| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +903.8 ps on the clock-gated RTL, 174,823 cells, 16,981 registers; the paths from the reset synchronizer, unbuffered before placement, are reported apart (see known issues) | `make synth` |
 | commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells | `make synth-commit` |
 | layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | bv_csr, bv_pfc and bv_pwr routed with no DRC violation and positive setup and hold slack at WC and BC, on the RTL before this session's clock gating; bv_commit, bv_ecn and bv_stat not yet (see known issues) | `make pnr` |
 | gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
@@ -143,18 +143,30 @@ its reason.
   unit can be closed. bv_stat had not finished when the session's figures were
   taken. The logic of bv_top itself (reset synchronizer, S0 registers, credits
   and FIFOs) has no layout of its own.
-- `make synth` has not been run on the clock-gated RTL. Its figure and the
-  per-unit counts come from the RTL before this gating. The gated commit path
-  alone was synthesized (`make synth-commit`, +1.04 ns, gate enables at
-  +2.65 ns), but there the bv_pwr decode is outside the unit and not timed.
-- The default build is 173,746 cells after synthesis, far above the plan's
-  60,000 to 70,000. The units that are far larger than their function needs
-  are u_commit (74,527 cells), u_stat (28,793, most of it the 4,096-bit flop
-  bank), u_csr (24,872) and u_pfc (23,777, a threshold shift and compare for
-  each of its 32 groups). `make synth` reports the counts per unit.
+- `make synth` leaves the paths from the reset synchronizer out of its
+  figure. The synchronized reset reaches the reset term of every clock enable,
+  and before placement its net is one inverter with thousands of loads, which
+  gives -58,939.8 ps on those paths. Inside each unit laid out alone the
+  reset is an input that the flow buffers and times, but the net from
+  bv_rst_sync to the units in bv_top is not laid out.
+- The default build is 174,823 cells after synthesis. The units that are far
+  larger than their function needs are u_commit (75,252 cells), u_stat
+  (31,079, most of it the 4,096-bit flop bank), u_csr (25,588) and u_pfc
+  (23,557, a threshold shift and compare for each of its 32 groups).
+  `make synth` reports the counts per unit.
 - Saturation of the 32-bit statistics and error counters needs about 2^32
   events and is not reached in simulation. Those branch arms are excluded from
   coverage with that reason and were checked by reading the RTL only.
+- Clock enables that stay open without traffic: the XOFF state gate of a
+  bv_pfc group is open in every cycle in which an eligible group holds cells
+  (2 flops per group), and a lane's credit gate stays open while the lane is
+  full behind a stalled output (4 or 5 flops per lane). bv_pwr, bv_csr and
+  bv_pfc each keep an equal reset flag of their own.
+- The bound checkers start at the second edge after reset, so the first cycle
+  after a reset is checked only through the outputs compared with the model.
+- The shared testbench can accept two requests meant for one batch at
+  different edges when one lane's ready is low. The tests that need exact
+  batches hold every output ready until the batch is accepted.
 - Coverage counts from time zero, so a line or branch can count as hit from
   the register contents before the first reset.
 - CI is slower than the half hour aimed at on eight cores, mostly because of
