@@ -95,9 +95,9 @@ by the make target named beside it.
 | accepted operations | 2 enqueues and 2 releases per cycle over 200,000 cycles with collisions | 2+2 in every cycle for 200,000 cycles at the top level, 35% of batches with all four on one group and queue, every verdict and response matching the model | `make test` (`test_top_full_rate`) |
 | lossless drops in a three-to-one incast | 0 | 0 over 528 frames, 41 threshold crossings | `make test` (`test_top_pfc`) |
 | XOFF presented after the crossing update | within 4 cycles | 1 cycle at every crossing | `make test` (`test_top_pfc`) |
-| mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.10 points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
+| mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.049 points over the 18 depth points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
 | flops with an active enable at 10% load, whole block | at most 15% | mean 2.16%, 99th percentile 5.10%, worst cycle 7.54%; all-minimum 4.22%, all-maximum 1.96% | `make test` (`test_top_power`), `make power` |
-| line and branch coverage of rtl/ | 90% each, every cover point hit | 100% of lines (555), 99.8% of branches (445 of 446, with 4 saturation arms excluded), all 43 cover points hit | `make coverage` |
+| line and branch coverage of rtl/ | 90% each, every cover point hit | 100% of lines (555), 100% of branches (446, with 4 saturation arms excluded; 99.1% with them), all 43 cover points hit | `make coverage` |
 | formal proofs | conservation, no underflow, XOFF, one answer per request | bv_pfc XOFF and hysteresis unbounded (abc pdr), one answer per request in order and on time for every bv_top lane (k-induction, depth 3), readiness after reset (bounded, depth 30) and the admission leaf blocks all pass; the commit-path conservation and no-underflow proof times out (see known issues) | `make formal` |
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 run against their killing test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
 | setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +903.8 ps on the clock-gated RTL, 174,823 cells, 16,981 registers; the paths from the reset synchronizer, unbuffered before placement, are reported apart (see known issues) | `make synth` |
