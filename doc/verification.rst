@@ -1989,10 +1989,9 @@ reference model, as in the other top-level tests.
 Results
 ~~~~~~~
 
-``python3 -m pytest -n 2 dv`` ran the whole suite with coverage in 78 minutes
-on a shared machine, and all 104 tests passed. ``test_top_cover.py`` was added
-after that run started and ran alone on the same sources, so the data holds 43
-top-level test runs. ``make coverage`` then passed.
+The figures below come from the ``make test`` and ``make coverage`` of one
+``.ci/run`` on two cores, in which all 162 tests passed and 96 top-level test
+runs left coverage data.
 
 .. list-table::
    :header-rows: 1
@@ -2004,35 +2003,35 @@ top-level test runs. ``make coverage`` then passed.
      - 222 of 222 (100%)
      - 163 of 163 (100%)
    * - ``common``
-     - 20 of 20 (100%)
-     - 33 of 33 (100%)
+     - 27 of 27 (100%)
+     - 41 of 41 (100%)
    * - ``csr``
-     - 264 of 264 (100%)
-     - 189 of 189 (100%)
+     - 191 of 191 (100%)
+     - 117 of 117 (100%)
    * - ``ecn``
      - 50 of 50 (100%)
      - 43 of 43 (100%)
    * - ``pfc``
+     - 11 of 11 (100%)
      - 17 of 17 (100%)
-     - 16 of 16 (100%)
    * - ``pwr``
      - 3 of 3 (100%)
      - 6 of 6 (100%)
    * - ``stat``
-     - 26 of 26 (100%)
-     - 43 of 44 (97.7%)
+     - 28 of 28 (100%)
+     - 47 of 47 (100%)
    * - ``top``
-     - 31 of 31 (100%)
-     - 22 of 22 (100%)
+     - 23 of 23 (100%)
+     - 12 of 12 (100%)
    * - total
-     - 633 of 633 (100%)
-     - 515 of 516 (99.8%)
+     - 555 of 555 (100%)
+     - 446 of 446 (100%)
    * - total without exclusions
-     - 633 of 633 (100%)
-     - 515 of 520 (99.0%)
+     - 555 of 555 (100%)
+     - 446 of 450 (99.1%)
 
-Every one of the 43 cover points was hit. ``c_leave_ineligible`` was hit in
-one of its two parameterized copies only, which the target allows.
+Every one of the 43 cover points was hit, each in every instance it is bound
+in.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -2048,12 +2047,8 @@ one of its two parameterized copies only, which the target allows.
      - 1
      - 2^32 events at up to two per cycle, about 2 x 10^9 cycles
 
-The one arm left uncovered is the forward of a written bank word in
-``bv_stat`` (``if (fwd_next)``), taken when a bank operation reads the entry
-that the operation of the cycle before writes back. A test reaches it by
-letting one statistic count two events per cycle, unread, until its
-accumulator asks for a flush, and then reading that statistic in the cycle
-right after the flush. The select of ``wb_base`` that uses the forwarded word
-is counted as hit, but only from the random register contents before the
-first reset, so that path has not been exercised either.
+The forward of a written bank word in ``bv_stat`` (``if (fwd_next)``), taken
+when a bank operation reads the entry that the operation of the cycle before
+writes back, is reached by ``test_stat_flush``, which reads a statistic at
+every offset from its flush under full traffic.
 
