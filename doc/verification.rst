@@ -574,6 +574,45 @@ ready on every output.
        and a change at an edge where an XOFF state changes.
        ``BV_CG_TOGGLE_CYCLES`` overrides the length of the run.
      - clock gating, ``CG_FORCE`` changed under traffic
+   * - ``test_stat_flush``
+     - min, default
+     - one statistic or error counter (overflow, marks, drops of the three
+       reasons on one queue, errors on all four lanes) is read over APB at
+       every offset from its flush across a whole flush round while traffic
+       hits it at full rate, including reads issued the cycle after its
+       write-back and back-to-back reads. Every value read must equal the
+       model's unread count in some cycle of the access, and ``irq`` is
+       compared in every cycle while ``IRQ_STATUS`` is cleared at random.
+     - statistics flush and read, the forward of a written bank word
+   * - ``test_config_traffic``
+     - min, default, max
+     - commits queued back to back under full traffic on all four lanes, with
+       backpressure phases and PFC streams held or stalled. Pools, reserves,
+       headroom limits and alphas are shrunk below their use and grown back,
+       selects, PFC fields, curves at their extremes and ``CG_FORCE`` are
+       changed, and commits land on XOFF changes. Every counter reads zero
+       after the drain.
+     - configuration changes under traffic
+   * - ``test_ecn_extremes``, ``test_ecn_unsorted``
+     - min, default, max
+     - every curve, slope, EWMA weight and enable field at its extremes, with
+       the probability at, one below and one above the lane's LFSR word, and
+       knees in any order. Every mark is compared with the model.
+     - marking curve boundaries
+   * - ``test_over_release``
+     - min, default
+     - releases at, below and above the charged count, alone, paired in one
+       batch and beside an enqueue of the same batch, under full traffic with
+       random backpressure on every output. A release larger than its count
+       is answered ``COUNT`` and changes nothing. Verdicts and responses of an
+       empty, ready output lane come at exactly 5 and 7 cycles.
+     - release rejected whole
+   * - ``test_live_timing``
+     - min
+     - every live counter read with its setup edge 0 to 8 edges after the
+       request that changes it, against the model's value in the cycles of
+       the access
+     - live counter timing
    * - ``test_apb_protocol``
      - default, min, max
      - an APB4 master with 0 to 5 idle cycles before each setup phase, psel
