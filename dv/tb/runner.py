@@ -103,6 +103,17 @@ def read_file_list(path):
     return sources, includes, defines
 
 
+def _config_file(name, text):
+    """A Verilator configuration file in the build root, replaced whole so that a parallel build never reads it half written."""
+    path = BUILD_ROOT / name
+    path.parent.mkdir(parents=True, exist_ok=True)
+    if not path.exists() or path.read_text() != text:
+        scratch = path.with_name("%s.%d" % (name, os.getpid()))
+        scratch.write_text(text)
+        os.replace(scratch, path)
+    return path
+
+
 def waiver_config():
     """The Verilator waivers of scripts/lint_waivers.txt as a configuration file, shared with make lint."""
     lines = ["`verilator_config"]
@@ -110,22 +121,12 @@ def waiver_config():
         fields = line.split(None, 4)
         if len(fields) == 5 and fields[0] == "verilator":
             lines.append('lint_off -rule %s -file "*%s" -match "%s"' % tuple(fields[1:4]))
-    path = BUILD_ROOT / "waivers.vlt"
-    path.parent.mkdir(parents=True, exist_ok=True)
-    text = "\n".join(lines) + "\n"
-    if not path.exists() or path.read_text() != text:
-        path.write_text(text)
-    return path
+    return _config_file("waivers.vlt", "\n".join(lines) + "\n")
 
 
 def coverage_config():
     """Coverage off in the bound checkers, whose cover properties still count."""
-    path = BUILD_ROOT / "coverage.vlt"
-    path.parent.mkdir(parents=True, exist_ok=True)
-    text = '`verilator_config\ncoverage_off -file "*/dv/sva/*"\n'
-    if not path.exists() or path.read_text() != text:
-        path.write_text(text)
-    return path
+    return _config_file("coverage.vlt", '`verilator_config\ncoverage_off -file "*/dv/sva/*"\n')
 
 
 def public_config(module=TOPLEVEL, name="public.vlt"):
@@ -134,13 +135,8 @@ def public_config(module=TOPLEVEL, name="public.vlt"):
     The enables are read by the enabled-flop monitor of dv/power. A test that
     reads any other signal below the top must add it here.
     """
-    path = BUILD_ROOT / name
-    path.parent.mkdir(parents=True, exist_ok=True)
-    text = ('`verilator_config\npublic_flat_rw -module "%s" -var "*"\n'
-            'public_flat_rw -module "bv_clk_gate" -var "en"\n' % module)
-    if not path.exists() or path.read_text() != text:
-        path.write_text(text)
-    return path
+    return _config_file(name, '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n'
+                        'public_flat_rw -module "bv_clk_gate" -var "en"\n' % module)
 
 
 def build_args():
