@@ -719,6 +719,11 @@ port fields and reset term of the batch contract have no concurrent twin.
 Results
 -------
 
+In the ``.ci/run`` of the released version, on two cores, ``make formal`` took
+1,226 s. Every proof passed except ``bv_commit_acct.prove``, which timed out
+at 600 s as listed. The tables below come from earlier runs, as each
+introduction says, and give the process time of each proof.
+
 The figures of the first table, except those of ``bv_adm_enq`` and ``bv_adm_rooms``,
 come from one run of ``taskset -c 0,1 make formal`` on a machine whose eight cores were shared with other jobs at a load
 average near 28, so the wall times are longer than on two idle cores. Process
