@@ -392,9 +392,13 @@ nothing was found to change.
        not been timed, because the gated bv_csr and bv_pfc have not been
        synthesized.
      - low
-     - None yet. To be checked when the gated RTL is synthesized and laid
-       out.
-     - not covered
+     - None needed. The clock-gated default build was synthesized with the
+       enable of every gate timed as a clock gating check (worst setup slack
+       +903.8 ps at WC), and bv_pfc was laid out alone with ``pfc_ready`` an
+       input under the port budget (+463.1 ps WC setup).The layout of bv_csr, which
+       times ``psel`` to its access gate, had not finished, so that path is
+       timed in the synthesis of the whole block only.
+     - ``make synth``, ``make pnr`` (``pnr-pfc``)
    * - CE18
      - The Clock gating document gave the reset term of the enables inside
        the units as a flag only, although bv_csr and bv_pfc also take

@@ -256,47 +256,70 @@ propagated clocks. It fails unless every net is routed, the router reports no
 DRC violation, and both setup and hold slack are zero or more at the WC and BC
 corners. It runs outside CI.
 
-One layout run was made, on the RTL before the clock gating of bv_commit,
-bv_top, bv_csr, bv_pfc and the statistics bank, with two units at a time on a
-machine shared with other builds.
+Two layout attempts were made. The first ran on the RTL before the clock
+gating of bv_commit, bv_top, bv_csr, bv_pfc and the statistics bank, with a
+minimum input delay of 50 ps and no neighbour clock delay. The second ran on
+the clock-gated RTL with the constraints above, on a machine whose eight cores
+and 24 GB were shared with the test suite, the proofs and a synthesis of the
+default build. Within the second attempt bv_ecn and bv_pfc were laid out
+twice. Their first runs were routed with no DRC violation but missed BC hold
+by 3.4 ps and 9.8 ps, before ``HOLD_SLACK_MARGIN`` was set, and their second
+runs used the margin. bv_pwr was also run again, with its neighbour at 50 ps,
+after its first run stopped in clock-tree synthesis on output hold.
 
-.. list-table:: Layout of the all-minimum build by unit
+.. list-table:: Layout of the all-minimum build by unit, second attempt
    :header-rows: 1
 
    * - Unit
+     - Cells after synthesis
      - Cells after layout
      - WC setup, BC hold (ps)
      - Result
-   * - bv_csr
-     - 46,968
-     - +568.8, +29.7
+   * - bv_pwr
+     - 184
+     - 683
+     - +763.2, +19.5
      - routed, no DRC violation, passed
    * - bv_pfc
-     - 11,934
-     - +500.0, +33.5
+     - 4,877
+     - 12,443
+     - +463.1, +11.1
      - routed, no DRC violation, passed
-   * - bv_pwr
-     - 448
-     - +972.4, +27.2
-     - routed, no DRC violation, passed
-   * - bv_commit
-     - 38,052 after synthesis
-     -
-     - stopped in detailed routing, 6,041 violations at 80% of the first pass
    * - bv_ecn
+     - 12,966
+     - 38,458
+     - +648.5, +0.4
+     - routed, no DRC violation, passed
+   * - bv_csr
+     - 15,487
      -
      -
-     - failed in clock-tree synthesis, hold repair reached its buffer limit
-       (worst hold -181 ps, on inputs that load curve registers directly)
+     - not finished. Detailed routing left 5,700 violations after its first
+       pass and was still running when the figures were taken.
    * - bv_stat
+     - 4,074
      -
      -
-     - not finished
+     - not finished. Detailed routing was down to 30 violations after its
+       second optimization iteration and still running when the figures were
+       taken.
+   * - bv_commit
+     - 38,404
+     -
+     -
+     - not finished. Detailed routing left 10,288 violations after its first
+       pass and 7,834 at 30% of the first optimization iteration, when the
+       kernel stopped the router for lack of memory (13.1 GB in use) after 1 h
+       50 min of routing. In the first attempt, at 40% utilization, it had
+       6,041 violations at 80% of the first pass when it was stopped.
 
-A unit laid out alone sees each input with the 50 ps minimum delay of bv_top's
-ports, which leaves out the clock-tree delay of the register that drives the
-input inside the block. That is why bv_ecn fails hold on its configuration
-inputs.
+In the first attempt bv_csr (WC setup +568.8 ps, BC hold +29.7 ps), bv_pfc
+(+500.0 ps, +33.5 ps) and bv_pwr (+972.4 ps, +27.2 ps) passed, bv_ecn failed
+hold repair in clock-tree synthesis (worst hold -181 ps) and bv_stat did not
+finish.
+
+bv_commit was synthesized for the second attempt before the reset port of a
+unit was timed, so its layout treats ``rst_n`` as a false path.
 
 .. list-table:: Flow settings
    :header-rows: 1

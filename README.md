@@ -98,13 +98,13 @@ by the make target named beside it.
 | mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.049 points over the 18 depth points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
 | flops with an active enable at 10% load, whole block | at most 15% | mean 2.16%, 99th percentile 5.10%, worst cycle 7.54%; all-minimum 4.22%, all-maximum 1.96% | `make test` (`test_top_power`), `make power` |
 | line and branch coverage of rtl/ | 90% each, every cover point hit | 100% of lines (555), 100% of branches (446, with 4 saturation arms excluded; 99.1% with them), all 43 cover points hit | `make coverage` |
-| formal proofs | conservation, no underflow, XOFF, one answer per request | bv_pfc XOFF and hysteresis unbounded (abc pdr), one answer per request in order and on time for every bv_top lane (k-induction, depth 3), readiness after reset (bounded, depth 30) and the admission leaf blocks all pass; the commit-path conservation and no-underflow proof times out (see known issues) | `make formal` |
+| formal proofs | conservation, no underflow, XOFF, one answer per request | 66 proofs and tasks pass: bv_pfc XOFF and hysteresis (abc pdr, unbounded); one answer per request in order and on time for every bv_top lane (k-induction, depth 3) and readiness after reset (bounded, depth 30); conservation and counter bounds of bv_acct for batches that meet its contract (k-induction); the enqueue decision's split, charges and agreement with the specification on both lanes; the rooms it is given; the admission leaf blocks; and that a closed clock gate changes nothing, over every gate of bv_top (k-induction). `bv_commit_acct.prove` (returns never exceed their counts) times out (see known issues) | `make formal` |
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 run against their killing test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
 | setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +903.8 ps on the clock-gated RTL, 174,823 cells, 16,981 registers; the paths from the reset synchronizer, unbuffered before placement, are reported apart (see known issues) | `make synth` |
 | commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells | `make synth-commit` |
-| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | bv_csr, bv_pfc and bv_pwr routed with no DRC violation and positive setup and hold slack at WC and BC, on the RTL before this session's clock gating; bv_commit, bv_ecn and bv_stat not yet (see known issues) | `make pnr` |
+| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | on the clock-gated RTL, bv_pwr (+763.2 ps WC setup, +19.5 ps BC hold), bv_pfc (+463.1, +11.1) and bv_ecn (+648.5, +0.4) routed with no DRC violation and passed; bv_stat and bv_csr still in detailed routing (30 and 5,700 violations) when the figures were taken; bv_commit not routed (see known issues) | `make pnr` |
 | gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
-| CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | on 8 cores shared with a layout, `make test` alone took 36 minutes (112 tests); on 2 loaded cores, timed target by target, the suite took 44 minutes, `make mutants` 7 and `make formal` about 12 (see known issues) | `.ci/run`, `taskset -c 0,1` |
+| CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | 53.5 minutes for the whole `.ci/run` on 2 cores (`taskset -c 6,7`, fresh clone, empty HOME, other cores busy with layouts): lint 18 s, elab 21 s, test 27.3 min (162 tests), coverage 2 s, formal 20.4 min, mutants 5.0 min; not measured on 8 cores for this version (see known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -128,21 +128,21 @@ its reason.
   meet the batch contract, so the charge half of the enqueue guarantee is
   still assumed by `bv_acct_update`. The bound checkers assert it in every
   simulation.
-- The layout was started on the RTL as it stood before bv_commit, bv_top,
-  bv_csr, bv_pfc and the statistics bank were put behind clock gates, and the
-  clock-gated RTL has not been laid out. Of the units, bv_csr (WC setup
-  +568.8 ps, BC hold +29.7 ps), bv_pfc (+500.0 ps, +33.5 ps) and bv_pwr
-  (+972.4 ps, +27.2 ps) were routed with no DRC violation. bv_commit (38,052
-  cells at that size) was stopped in its first detailed-routing pass, at 80%
-  with 6,041 violations after 27 minutes, on a machine shared with the other
-  builds. bv_ecn stopped in clock-tree synthesis, where hold repair reached the
-  buffer limit on inputs that feed its curve registers directly (worst hold
-  -181 ps). Each port of a unit laid out alone gets the 50 ps minimum input
-  delay of bv_top's ports, which does not model the clock-tree delay of the
-  neighbouring register, so the SDC has to describe that neighbour before the
-  unit can be closed. bv_stat had not finished when the session's figures were
-  taken. The logic of bv_top itself (reset synchronizer, S0 registers, credits
-  and FIFOs) has no layout of its own.
+- The layout of bv_commit (38,404 cells after synthesis, at 30% utilization)
+  did not finish in either attempt. The best figure is 7,834 router
+  violations, at 30% of the first optimization iteration of the second
+  attempt, when the kernel stopped the router for lack of memory (13.1 GB on
+  a 24 GB machine shared with other builds); the first pass had left 10,288.
+  Its layout treats `rst_n` as a false path, because it was synthesized
+  before the reset port of a unit was timed. On the clock-gated RTL, bv_stat
+  (4,074 cells) and bv_csr (15,487) had not finished detailed routing when
+  the figures were taken, at 30 violations after the second optimization
+  iteration and at 5,700 after the first pass. bv_csr passed in the first
+  attempt, on the RTL before clock gating (+568.8 ps WC setup, +29.7 ps BC
+  hold). The logic of bv_top itself (reset synchronizer, S0 registers,
+  credits and FIFOs) has no layout of its own, and each unit's ports are
+  timed against a budget (a neighbour clocked 150 ps after the port, 50 ps
+  for bv_pwr) rather than against its real neighbours.
 - `make synth` leaves the paths from the reset synchronizer out of its
   figure. The synchronized reset reaches the reset term of every clock enable,
   and before placement its net is one inverter with thousands of loads, which
@@ -169,9 +169,8 @@ its reason.
   batches hold every output ready until the batch is accepted.
 - Coverage counts from time zero, so a line or branch can count as hit from
   the register contents before the first reset.
-- CI is slower than the half hour aimed at on eight cores, mostly because of
-  the two 100,000-release marking sweeps and the three power runs. `.ci/run`
-  was run once, on eight cores shared with a layout. The two-core figure is
-  the sum of the targets timed alone with `taskset -c 0,1` on a machine shared
-  with other jobs, with the suite timed before the last clock-gating merge,
-  and not one run of `.ci/run`.
+- The eight-core time of `.ci/run` was not measured on this version. The
+  last eight-core run, before the suite was split into shorter items, took
+  36 minutes for `make test` alone, on cores shared with a layout. On two
+  cores the whole run took 53.5 minutes, of which `make formal` took 20.4,
+  about half of it the 600 s time-out of `bv_commit_acct.prove`.
