@@ -300,8 +300,8 @@ after its first run stopped in clock-tree synthesis on output hold.
      - 4,074
      -
      -
-     - not finished. Detailed routing was down to 30 violations after its
-       second optimization iteration and still running when the figures were
+     - not finished. Detailed routing was down to 1 violation after its
+       later optimization iterations and still running when the figures were
        taken.
    * - bv_commit
      - 38,404

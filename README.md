@@ -102,7 +102,7 @@ by the make target named beside it.
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 run against their killing test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
 | setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +903.8 ps on the clock-gated RTL, 174,823 cells, 16,981 registers; the paths from the reset synchronizer, unbuffered before placement, are reported apart (see known issues) | `make synth` |
 | commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells | `make synth-commit` |
-| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | on the clock-gated RTL, bv_pwr (+763.2 ps WC setup, +19.5 ps BC hold), bv_pfc (+463.1, +11.1) and bv_ecn (+648.5, +0.4) routed with no DRC violation and passed; bv_stat and bv_csr still in detailed routing (30 and 5,700 violations) when the figures were taken; bv_commit not routed (see known issues) | `make pnr` |
+| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | on the clock-gated RTL, bv_pwr (+763.2 ps WC setup, +19.5 ps BC hold), bv_pfc (+463.1, +11.1) and bv_ecn (+648.5, +0.4) routed with no DRC violation and passed; bv_stat and bv_csr still in detailed routing (1 and 5,700 violations) when the figures were taken; bv_commit not routed (see known issues) | `make pnr` |
 | gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
 | CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | 53.5 minutes for the whole `.ci/run` on 2 cores (`taskset -c 6,7`, fresh clone, empty HOME, other cores busy with layouts): lint 18 s, elab 21 s, test 27.3 min (162 tests), coverage 2 s, formal 20.4 min, mutants 5.0 min; not measured on 8 cores for this version (see known issues) | `.ci/run` |
 
@@ -136,8 +136,8 @@ its reason.
   Its layout treats `rst_n` as a false path, because it was synthesized
   before the reset port of a unit was timed. On the clock-gated RTL, bv_stat
   (4,074 cells) and bv_csr (15,487) had not finished detailed routing when
-  the figures were taken, at 30 violations after the second optimization
-  iteration and at 5,700 after the first pass. bv_csr passed in the first
+  the figures were taken, bv_stat at 1 violation after its later optimization iterations
+  and at 5,700 after the first pass. bv_csr passed in the first
   attempt, on the RTL before clock gating (+568.8 ps WC setup, +29.7 ps BC
   hold). The logic of bv_top itself (reset synchronizer, S0 registers,
   credits and FIFOs) has no layout of its own, and each unit's ports are
