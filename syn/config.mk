@@ -30,9 +30,10 @@ export PLACE_DENSITY = 0.60
 # hold repair keeps a margin for the routed parasitics, which took bv_pwr's
 # worst output from the repaired slack to -0.5 ps at BC
 export HOLD_SLACK_MARGIN = 20
-# bv_commit is mostly counters, their adders and wide muxes; at 40% its first
-# layout still had 6,041 router violations at 80% of the first detailed pass
-ifeq ($(DESIGN_NAME),bv_commit)
+# bv_acct is counters, their adders and wide muxes; at 40% the first layout of
+# bv_commit around it still had 6,041 router violations at 80% of the first
+# detailed pass
+ifeq ($(DESIGN_NAME),bv_acct)
   export CORE_UTILIZATION = 30
 endif
 export MACRO_PLACE_HALO = 2 2
