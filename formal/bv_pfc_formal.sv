@@ -1,6 +1,7 @@
 module bv_pfc_formal (
     clk,
     rst_n,
+    pwr_force,
     cfg_shared_size,
     cfg_gsel,
     cfg_gprof_alpha,
@@ -29,6 +30,8 @@ module bv_pfc_formal (
 
   input wire clk;
   input wire rst_n;
+  // free, so the proof holds with the gates forced open or not
+  input wire pwr_force;
   input wire [CNT_W-1:0] cfg_shared_size;
   input wire [NUM_GROUPS*PROF_SEL_W-1:0] cfg_gsel;
   input wire [NUM_GPROF*ALPHA_W-1:0] cfg_gprof_alpha;
@@ -54,6 +57,7 @@ module bv_pfc_formal (
   ) u_pfc (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .pwr_force           (pwr_force),
       .cfg_shared_size     (cfg_shared_size),
       .cfg_gsel            (cfg_gsel),
       .cfg_gprof_alpha     (cfg_gprof_alpha),

@@ -1,6 +1,7 @@
 module bv_csr (
     clk,
     rst_n,
+    pwr_force,
     psel,
     penable,
     pwrite,
@@ -86,6 +87,7 @@ module bv_csr (
 
   input clk;
   input rst_n;
+  input pwr_force;
   input psel;
   input penable;
   input pwrite;
@@ -188,20 +190,9 @@ module bv_csr (
       .dec_stat_index(dec_stat_index)
   );
 
-  // Every clock enable is held high through reset, because a simulation that
-  // starts in reset sees no reset edge and the gated clock then applies it.
-  reg  out_of_reset;
   wire force_on;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
-  assign force_on = cfg_cg_force || !rst_n || !out_of_reset;
+  assign force_on = pwr_force;
 
   // access sequencing
   reg [1:0] apb_state;

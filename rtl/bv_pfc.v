@@ -5,7 +5,7 @@ module bv_pfc #(
 ) (
     clk,
     rst_n,
-    cfg_cg_force,
+    pwr_force,
     cfg_shared_size,
     cfg_gsel,
     cfg_gprof_alpha,
@@ -32,7 +32,7 @@ module bv_pfc #(
 
   input clk;
   input rst_n;
-  input cfg_cg_force;
+  input pwr_force;
   input [CNT_W-1:0] cfg_shared_size;
   input [NUM_GROUPS*PROF_SEL_W-1:0] cfg_gsel;
   input [NUM_GPROF*ALPHA_W-1:0] cfg_gprof_alpha;
@@ -57,20 +57,9 @@ module bv_pfc #(
   // read by the bound checker only
   wire [NUM_GROUPS*REFRESH_W-1:0] pfc_refresh_timer;
 
-  // Every clock enable is held high through reset, because a simulation that
-  // starts in reset sees no reset edge and the gated clock then applies it.
-  reg out_of_reset;
   wire force_on;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
-  assign force_on = cfg_cg_force || !rst_n || !out_of_reset;
+  assign force_on = pwr_force;
 
   // free shared pool
   wire [  CNT_W:0] shared_diff;

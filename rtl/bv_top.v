@@ -702,7 +702,7 @@ module bv_top (
   ) u_pfc (
       .clk                 (clk_core),
       .rst_n               (rst_n),
-      .cfg_cg_force        (cfg_cg_force),
+      .pwr_force           (pwr_force),
       .cfg_shared_size     (cfg_shared_size),
       .cfg_gsel            (cfg_gsel),
       .cfg_gprof_alpha     (cfg_gprof_alpha),
@@ -820,6 +820,7 @@ module bv_top (
   ) u_csr (
       .clk                 (clk_core),
       .rst_n               (rst_n),
+      .pwr_force           (pwr_force),
       .psel                (psel),
       .penable             (penable),
       .pwrite              (pwrite),
