@@ -8,7 +8,8 @@ from filelock import FileLock
 
 ROOT = Path(__file__).resolve().parents[2]
 SOURCE_ROOT = ROOT
-BUILD_ROOT = ROOT / "build" / "sim"
+# BV_SIM_ROOT moves the builds, so that parallel work trees do not share them
+BUILD_ROOT = Path(os.environ.get("BV_SIM_ROOT", ROOT / "build" / "sim"))
 TOPLEVEL = "bv_top"
 
 BUILDS = {
