@@ -1782,8 +1782,26 @@ alone. ``make test`` deletes ``build/coverage`` before pytest starts, so the
 files of one run never mix with an earlier one. ``BV_COVERAGE=0`` builds
 without coverage for local runs, and such a run leaves no data.
 
-The commit-path unit testbench is built without coverage and adds nothing to
-the figures.
+Counting starts at the first release of ``rst_core_n``. Before the first
+reset the flops hold random values, and an arm reached only from them would
+otherwise count as hit. The testbench module ``bv_cov_zero``
+(``dv/tb/bv_cov_zero.sv``) is bound into ``bv_top`` in every coverage build
+and zeroes every count of the model through ``VerilatedCovContext::zero()``
+when ``rst_core_n`` first rises after a fall. A rise alone is not enough,
+because the input can already rise at time zero from its random start value.
+The port reset is used rather than the synchronized reset inside, because the
+two synchronizer edges after the release still hold every unit in reset from
+known values. Counting them keeps the release of the synchronizer and the
+reset arms of the first reset in the figures.
+
+The module leaves two cover points in every data file.
+``c_count_before_release`` counts falls of ``rst_core_n`` before the first
+release and must read 0, and ``c_count_after_release`` counts clock edges
+after it and must be above 0. ``make coverage`` fails on every data file in
+which either is wrong or missing.
+
+The commit-path unit testbench is built without coverage, so it has no counts
+to zero and adds nothing to the figures.
 
 Coverage costs little simulation time, because the Python testbench sets the
 pace. The 450,000-cycle instantaneous marking sweep, then one test, took
@@ -1820,11 +1838,6 @@ line or branch counts as hit when any test of any build reached it.
 Figures are reported per unit. A unit is a file list of ``rtl/`` (``commit``,
 ``csr``, ``ecn``, ``pfc``, ``pwr`` and ``stat``), with the wrappers of
 ``rtl/common`` as ``common`` and ``bv_top.v`` as ``top``.
-
-Note that counting starts at time zero. The few edges before the first reset
-act on random register contents, and an arm that they alone reach counts as
-hit. The forward select of ``wb_base`` in ``bv_stat`` is such an arm (see
-the results below).
 
 Checks
 ~~~~~~

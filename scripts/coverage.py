@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import re
 import shlex
 import shutil
@@ -9,13 +10,17 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-DATA = ROOT / "build" / "coverage"
+DATA = Path(os.environ.get("BV_COVERAGE_ROOT", ROOT / "build" / "coverage"))
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 PLAN = ROOT / "doc" / "verification.rst"
 PLAN_SECTION = "Cover points"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 KINDS = ("line", "branch")
+# cover points of the hook that zeroes every count at the first reset release
+ZERO_HOOK = "bv_cov_zero"
+BEFORE_RELEASE = "c_count_before_release"
+AFTER_RELEASE = "c_count_after_release"
 
 
 class CoverageError(Exception):
@@ -134,10 +139,26 @@ def read_plan():
     return listed
 
 
+def check_zeroed(path, points):
+    """Failures of one data file whose counts were not zeroed at the first reset release."""
+    counts = {}
+    for fields, count in points:
+        if fields["t"] == "user" and fields.get("page", "").split("/", 1)[-1] == ZERO_HOOK:
+            counts[fields.get("o", "")] = counts.get(fields.get("o", ""), 0) + count
+    if set(counts) != {BEFORE_RELEASE, AFTER_RELEASE}:
+        return ["%s holds no cover points of %s, so its counts were not zeroed at reset" % (path, ZERO_HOOK)]
+    failures = []
+    if counts[BEFORE_RELEASE]:
+        failures.append("%s counts from before the first reset release" % path)
+    if not counts[AFTER_RELEASE]:
+        failures.append("%s holds no count after the first reset release" % path)
+    return failures
+
+
 def newest_source():
     newest = None
-    for folder in ("rtl", "dv/sva"):
-        for path in (ROOT / folder).rglob("*"):
+    for folder in ("rtl", "dv/sva", "dv/tb/bv_cov_zero.sv"):
+        for path in [ROOT / folder] + list((ROOT / folder).rglob("*")):
             if path.is_file() and (newest is None or path.stat().st_mtime > newest.stat().st_mtime):
                 newest = path
     return newest
@@ -188,7 +209,7 @@ def report(args):
         raise CoverageError("%d coverage files are older than %s, run make test again:\n  %s" % (
             len(stale), newest.relative_to(ROOT), "\n  ".join(str(path.relative_to(ROOT)) for path in stale[:10])))
     for path in files:
-        parse_points(path)
+        failures += check_zeroed(path, parse_points(path))
     points = parse_points(merge(files))
 
     waivers = read_waivers()

@@ -54,7 +54,9 @@ def make_options():
 # every test leaves line, branch and cover-point counts for make coverage, unless BV_COVERAGE=0
 COVERAGE = os.environ.get("BV_COVERAGE", "1") != "0"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
-COVERAGE_ROOT = ROOT / "build" / "coverage"
+COVERAGE_ROOT = Path(os.environ.get("BV_COVERAGE_ROOT", ROOT / "build" / "coverage"))
+# zeroes the counts at the first reset release and leaves the proof of it in every data file
+COVERAGE_HOOK = ROOT / "dv" / "tb" / "bv_cov_zero.sv"
 
 
 def read_file_list(path):
@@ -126,8 +128,9 @@ def waiver_config():
 
 
 def coverage_config():
-    """Coverage off in the bound checkers, whose cover properties still count."""
-    return _config_file("coverage.vlt", '`verilator_config\ncoverage_off -file "*/dv/sva/*"\n')
+    """Coverage off in the bound checkers and the zeroing hook, whose cover properties still count."""
+    return _config_file("coverage.vlt", '`verilator_config\ncoverage_off -file "*/dv/sva/*"\n'
+                        'coverage_off -file "*/dv/tb/*"\n')
 
 
 def public_config(module=TOPLEVEL, name="public.vlt"):
@@ -152,7 +155,8 @@ def build_sources():
     if include_dir not in includes:
         includes.append(include_dir)
     configs = [waiver_config(), public_config()] + ([coverage_config()] if COVERAGE else [])
-    return configs + sources + checkers, includes, defines
+    hooks = [COVERAGE_HOOK] if COVERAGE else []
+    return configs + sources + checkers + hooks, includes, defines
 
 
 def _stamp(sources, includes, defines, parameters):
