@@ -1775,12 +1775,13 @@ Collection
 
 ``dv/tb/runner.py`` builds ``bv_top`` with ``--coverage-line`` and
 ``--coverage-user``, and each test writes its counts when the simulation ends
-to ``build/coverage/top/<build>/<module>.<test>.dat``. Line coverage is turned
-off in the bound checkers of ``dv/sva`` by a configuration file, while their
-cover properties still count, so the line and branch figures cover ``rtl/``
-alone. ``make test`` deletes ``build/coverage`` before pytest starts, so the
-files of one run never mix with an earlier one. ``BV_COVERAGE=0`` builds
-without coverage for local runs, and such a run leaves no data.
+to ``build/coverage/top/<build>/<module>.<test>.dat``. The configuration file
+``dv/coverage.vlt`` turns line and branch coverage off in the bound checkers
+of ``dv/sva`` and in ``dv/tb``, while their cover properties still count, so
+the line and branch figures cover ``rtl/`` alone. ``make test`` deletes
+``build/coverage`` before pytest starts, so the files of one run never mix
+with an earlier one. ``BV_COVERAGE_ROOT`` moves the data of a local run, and
+``BV_COVERAGE=0`` builds without coverage and leaves no data.
 
 Counting starts at the first release of ``rst_core_n``. Before the first
 reset the flops hold random values, and an arm reached only from them would
@@ -1813,43 +1814,62 @@ load.
 Measures
 ~~~~~~~~
 
-Counts are merged over the three builds and every instance of a module, so a
-line or branch counts as hit when any test of any build reached it.
+Every figure is counted by ``verilator_coverage`` in coverage points, as
+Verilator places them. Points belong to a module specialization, so a
+parameterized module elaborated with different parameter values, in one build
+or in different builds, has one set of points per set of values, and its
+instances with equal values share one set. The figures are taken over the
+points of the three builds together, and a point counts as hit when a test of
+its own build reached it.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - Counted points
+     - Points (``verilator_coverage`` type)
      - Target
    * - lines
-     - every source line of a statement in an ``always`` block or a function
-       of ``rtl/``. Continuous assignments carry no line point.
+     - ``line``: the body of every ``always`` block and function of
+       ``rtl/``, every arm of an ``if``-``else if`` chain and every ``case``
+       item. Continuous assignments carry no line point.
      - at least 90%
    * - branches
-     - both arms of every ``if`` and of every ``?:``, including those of
-       continuous assignments, and every arm of an ``if``-``else if`` chain
-       and of a ``case``
+     - ``branch``: both arms of every other ``if`` and of every ``?:``,
+       including those of continuous assignments
      - at least 90%
    * - cover points
-     - every SVA cover property of ``dv/sva``, listed below
+     - ``user``: every SVA cover property of ``dv/sva``, listed below
      - every one hit
 
-Figures are reported per unit. A unit is a file list of ``rtl/`` (``commit``,
-``csr``, ``ecn``, ``pfc``, ``pwr`` and ``stat``), with the wrappers of
-``rtl/common`` as ``common`` and ``bv_top.v`` as ``top``.
+The figures are given for each build and for the three builds together, and
+``report.txt`` adds the figures of every module specialization.
 
 Checks
 ~~~~~~
 
-``make coverage`` runs ``scripts/coverage.py``, which merges every data file
-with ``verilator_coverage``, applies the exclusions and checks the targets.
-It fails when no data file exists, when a data file is older than a file of
-``rtl/`` or ``dv/sva``, when a file cannot be read or parsed, when
-``verilator_coverage`` is missing, when an exclusion matches no point, when a
-cover property has no label, and when a target or a cover point is missed. A
-cover property that is found in the data but not in the table below also
-fails the target, so the table must be kept up to date with the checkers.
+``make coverage`` runs ``scripts/coverage.py``. The script leaves all
+counting to ``verilator_coverage``. It merges the data files with
+``--write``, takes the line and branch figures from ``--report summary``
+with ``--filter-type line`` and ``--filter-type branch``, and takes the cover
+points from the hierarchy report of ``--filter-type user``. The script itself
+only compares these figures with the targets and the table of cover points
+below.
+
+``make coverage`` fails in each of these cases:
+
+* no data file exists, or a data file is older than a file of ``rtl/`` or
+  ``dv/sva``, than ``dv/tb/bv_cov_zero.sv`` or than ``dv/coverage.vlt``
+* ``verilator_coverage`` is missing, is of another version than
+  ``verilator``, exits with an error, prints an error or a warning, gives an
+  empty report or a line that the script cannot read
+* a data file does not show the zeroing at the first reset release
+* line or branch points of a module that no file of ``rtl/`` defines reach the
+  figures
+* an exclusion of ``rtl/`` code has no reason
+* a target is missed, or a cover point of the table is absent from the data,
+  never hit, or not a cover property of the checker that the table names
+* a cover property in the data is missing from the table, which must therefore
+  be kept up to date with the checkers
 
 Results go to ``build/coverage``:
 
@@ -1859,30 +1879,32 @@ Results go to ``build/coverage``:
    * - File
      - Contents
    * - ``report.txt``
-     - figures per unit, exclusions with their match counts, hits of every
-       cover point, and every uncovered line and branch arm with its source
+     - the printed figures and cover points, then the summary and hierarchy
+       reports of ``verilator_coverage`` for lines, branches and cover points
    * - ``annotated/``
-     - the sources with the count of every point
+     - the sources annotated by ``verilator_coverage``, with every point
+       that no test reached marked ``%00``
    * - ``coverage.info``
      - the merged counts in lcov format
+   * - ``merged.dat``
+     - the merged counts
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage_waivers.txt`` holds every exclusion, one per line: the file, the
-kind (``line``, ``branch``, or ``branch:<arm>`` for one arm), a pattern and the
-reason. The pattern is matched against the whole trimmed source line, with
-``*`` standing for any text and every other character taken literally, and it
-is quoted when it holds spaces. Exclusions therefore follow the code and not
-its line numbers. Arms are named as Verilator names them
-(``if``, ``else``, ``elsif``, ``case``, ``cond_then``, ``cond_else``). An
-excluded point leaves both the count and the total.
+Exclusions are made where Verilator takes them, in ``dv/coverage.vlt``,
+which every coverage build reads before the sources. An excluded point is
+never created, so it leaves both the count and the total. The file holds no
+exclusion of ``rtl/`` code. Such an exclusion (``coverage_off -file
+"*/rtl/<file>" -lines <first>-<last>``) must follow a comment that gives its
+reason, and it names line numbers, so it must move with the code.
 
 Cover points
 ~~~~~~~~~~~~
 
-Cover points of the checkers that are bound inside a generate loop or to
-several instances count once for all of them. ``bv_top_cover`` and
+A checker bound inside a generate loop or to several instances with equal
+parameters has one point per cover property, and every specialization and
+build has its own. A cover point is hit when any of its points was hit. ``bv_top_cover`` and
 ``bv_curve_cover`` (``dv/sva/bv_cover.sv``) hold the cover points of the test
 plans, and the unit checkers hold their own.
 

@@ -1,112 +1,156 @@
 #!/usr/bin/env python3
-import argparse
+import functools
 import os
 import re
-import shlex
 import shutil
 import subprocess
 import sys
-from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 DATA = Path(os.environ.get("BV_COVERAGE_ROOT", ROOT / "build" / "coverage"))
-WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
+MERGED = "merged.dat"
 PLAN = ROOT / "doc" / "verification.rst"
 PLAN_SECTION = "Cover points"
-LINE_TARGET = 90.0
-BRANCH_TARGET = 90.0
-KINDS = ("line", "branch")
+CHECKERS = ROOT / "dv" / "sva"
+EXCLUSIONS = ROOT / "dv" / "coverage.vlt"
+HOOK = ROOT / "dv" / "tb" / "bv_cov_zero.sv"
+TARGETS = (("line", "lines", 90.0), ("branch", "branches", 90.0))
+
 # cover points of the hook that zeroes every count at the first reset release
-ZERO_HOOK = "bv_cov_zero"
 BEFORE_RELEASE = "c_count_before_release"
 AFTER_RELEASE = "c_count_after_release"
+
+FIGURE = re.compile(r"(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)\s*/\s*(\d+)\)")
 
 
 class CoverageError(Exception):
     pass
 
 
-def parse_points(path):
-    """Points of a Verilator coverage file as (fields, count)."""
-    points = []
-    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
-        if not text or text.startswith("#"):
+@functools.lru_cache(maxsize=None)
+def tool_path():
+    """verilator_coverage of the Verilator that built the models, since older ones lack --filter-type."""
+    versions = {}
+    for name in ("verilator", "verilator_coverage"):
+        path = shutil.which(name)
+        if not path:
+            raise CoverageError("%s is not on PATH" % name)
+        result = subprocess.run([path, "--version"], capture_output=True, text=True)
+        versions[name] = (result.stdout.split() + ["", ""])[:2]
+        if result.returncode != 0 or versions[name][0] != "Verilator":
+            raise CoverageError("%s --version failed: %s" % (path, (result.stderr + result.stdout).strip()))
+    if versions["verilator"] != versions["verilator_coverage"]:
+        raise CoverageError("verilator_coverage is %s, but the models were built by %s" % (
+            " ".join(versions["verilator_coverage"]), " ".join(versions["verilator"])))
+    return shutil.which("verilator_coverage")
+
+
+def run_tool(*args):
+    command = [tool_path()] + [str(arg) for arg in args]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0 or any(tag in result.stdout + result.stderr for tag in ("%Error", "%Warning")):
+        raise CoverageError("verilator_coverage %s failed:\n%s" % (
+            " ".join(command[1:5]), (result.stderr + result.stdout).strip()[:2000]))
+    return result.stdout
+
+
+def read_report(text, where):
+    """Sections of a verilator_coverage report, each a list of (name, {type: (hit, total)})."""
+    sections = {}
+    entries = None
+    for line in text.splitlines():
+        if not line.strip() or line.startswith("Note:"):
             continue
-        match = re.fullmatch(r"C '(.*)' (\d+)", text)
-        if not match:
-            raise CoverageError("%s:%d: unparsable line: %s" % (path, number, text[:120]))
-        fields = {}
-        for item in match.group(1).split("\x01")[1:]:
-            key, separator, value = item.partition("\x02")
-            if not separator:
-                raise CoverageError("%s:%d: unparsable field %r" % (path, number, item))
-            fields[key] = value
-        for key in ("f", "l", "t"):
-            if key not in fields:
-                raise CoverageError("%s:%d: point without %s" % (path, number, key))
-        points.append((fields, int(match.group(2))))
-    if not points:
-        raise CoverageError("%s holds no coverage points" % path)
-    return points
+        indent = len(line) - len(line.lstrip())
+        figure = FIGURE.fullmatch(line.strip())
+        if not indent and line.endswith(":"):
+            entries = sections.setdefault(line[:-1], [])
+        elif entries is None:
+            raise CoverageError("%s: line outside a section: %s" % (where, line))
+        elif figure and indent == 2:
+            if not entries or entries[-1][0]:
+                entries.append(("", {}))
+            entries[-1][1][figure.group(1)] = (int(figure.group(2)), int(figure.group(3)))
+        elif figure and indent == 4 and entries:
+            entries[-1][1][figure.group(1)] = (int(figure.group(2)), int(figure.group(3)))
+        elif indent == 2 and not figure:
+            entries.append((line.strip(), {}))
+        else:
+            raise CoverageError("%s: unparsed line: %s" % (where, line))
+    # an empty report means that the filter matched nothing, which is never a pass
+    if not sections:
+        raise CoverageError("%s: verilator_coverage gave an empty report" % where)
+    return sections
 
 
-def line_span(fields):
-    """Source lines of a line point, from its S field."""
-    lines = set()
-    for part in fields.get("S", fields["l"]).split(","):
-        first, _, last = part.partition("-")
-        lines.update(range(int(first), int(last or first) + 1))
-    return lines
+def summary(report, kind, where):
+    """Hit and total points of one type from the summary of a report."""
+    for name, figures in report.get("Coverage Summary", []):
+        if kind in figures:
+            hit, total = figures[kind]
+            if not total:
+                raise CoverageError("%s holds no %s points" % (where, kind))
+            return hit, total
+    raise CoverageError("%s gives no %s figure" % (where, kind))
 
 
-def unit_map():
-    """Unit of each RTL file: its own file list, common/ or top."""
-    units = {}
-    for flist in sorted((ROOT / "rtl").glob("*.f")):
-        if flist.name == "bv.f":
+def data_files():
+    files = sorted(path for path in DATA.rglob("*.dat") if path.name != MERGED)
+    if not files:
+        raise CoverageError("no coverage data under %s, run make test first" % DATA)
+    sources = [path for folder in ("rtl", "dv/sva") for path in (ROOT / folder).rglob("*") if path.is_file()]
+    newest = max(sources + [HOOK, EXCLUSIONS], key=lambda path: path.stat().st_mtime)
+    stale = [path for path in files if path.stat().st_mtime < newest.stat().st_mtime]
+    if stale:
+        raise CoverageError("%d coverage files are older than %s, run make test again:\n  %s" % (
+            len(stale), newest.relative_to(ROOT), "\n  ".join(str(path) for path in stale[:10])))
+    return files
+
+
+def leaf_figures(report):
+    """User points of a hierarchy report by label, as (points hit, points)."""
+    entries = report.get("Hierarchy Coverage Summary", [])
+    names = [name for name, _ in entries]
+    labels = {}
+    for name, figures in entries:
+        if "user" not in figures or any(other.startswith(name + ".") for other in names):
             continue
-        for token in shlex.split(flist.read_text(), comments=True):
-            if not token.startswith(("+", "-")):
-                units.setdefault(token, flist.stem)
-    return units
+        # a label inside a generate block follows its scope after __DOT__
+        label = name.rsplit(".", 1)[-1].rsplit("__DOT__", 1)[-1]
+        hit, total = labels.get(label, (0, 0))
+        labels[label] = (hit + figures["user"][0], total + figures["user"][1])
+    return labels
 
 
-def unit_of(path, units):
-    if path.startswith("rtl/common/"):
-        return "common"
-    return units.get(path, "top")
+def check_zeroed(path):
+    """Failures of one data file whose counts were not zeroed at the first reset release."""
+    labels = leaf_figures(read_report(run_tool("--filter-type", "user", "--report", "hier", path), path.name))
+    failures = []
+    if BEFORE_RELEASE not in labels or AFTER_RELEASE not in labels:
+        return ["%s holds no cover point of %s, so its counts were not zeroed at reset" % (path, HOOK.name)]
+    if labels[BEFORE_RELEASE][0]:
+        failures.append("%s counts from before the first reset release" % path)
+    if not labels[AFTER_RELEASE][0]:
+        failures.append("%s holds no count after the first reset release" % path)
+    return failures
 
 
-def read_waivers():
-    if not WAIVERS.is_file():
-        raise CoverageError("%s is missing" % WAIVERS.relative_to(ROOT))
-    waivers = []
-    for number, text in enumerate(WAIVERS.read_text().splitlines(), 1):
-        if not text.strip() or text.lstrip().startswith("#"):
-            continue
-        try:
-            fields = shlex.split(text)
-        except ValueError as error:
-            raise CoverageError("%s:%d: %s" % (WAIVERS.name, number, error))
-        if len(fields) < 4:
-            raise CoverageError("%s:%d: needs a file, a kind, a source pattern and a reason" % (WAIVERS.name, number))
-        kind, _, arm = fields[1].partition(":")
-        if kind not in KINDS or (arm and kind != "branch"):
-            raise CoverageError("%s:%d: kind must be line, branch or branch:<arm>" % (WAIVERS.name, number))
-        if not (ROOT / fields[0]).is_file():
-            raise CoverageError("%s:%d: %s does not exist" % (WAIVERS.name, number, fields[0]))
-        waivers.append({
-            "where": "%s:%d" % (WAIVERS.name, number),
-            "file": fields[0],
-            "kind": kind,
-            "arm": arm,
-            "pattern": fields[2],
-            "reason": " ".join(fields[3:]),
-            "matched": 0,
-            "missed": 0,
-        })
-    return waivers
+def check_exclusions():
+    """Every exclusion of rtl/ in the configuration file must follow a comment that gives its reason."""
+    if not EXCLUSIONS.is_file():
+        raise CoverageError("%s is missing" % EXCLUSIONS.relative_to(ROOT))
+    failures = []
+    previous = ""
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        text = line.strip()
+        if text.startswith("coverage_off") and "rtl/" in text and not previous.startswith("//"):
+            failures.append("%s:%d excludes rtl/ code without a reason in a comment above it" % (
+                EXCLUSIONS.name, number))
+        if text:
+            previous = text
+    return failures
 
 
 def is_heading(lines, index):
@@ -117,14 +161,14 @@ def is_heading(lines, index):
 
 
 def read_plan():
-    """Cover points listed in the plan, as checker and label."""
+    """Cover points listed in the plan, as label and checker."""
     if not PLAN.is_file():
         raise CoverageError("%s is missing" % PLAN.relative_to(ROOT))
     lines = PLAN.read_text().splitlines()
     starts = [index for index, text in enumerate(lines) if text.strip() == PLAN_SECTION and is_heading(lines, index)]
     if len(starts) != 1:
         raise CoverageError("%s needs exactly one section %r" % (PLAN.name, PLAN_SECTION))
-    listed = []
+    listed = {}
     index = starts[0] + 2
     while index < len(lines) and not is_heading(lines, index):
         row = re.match(r"\s*\* - (``\w+``(?:, ``\w+``)*)\s*$", lines[index])
@@ -132,226 +176,116 @@ def read_plan():
             checker = re.match(r"\s*- ``(\w+)``\s*$", lines[index + 1])
             if not checker:
                 raise CoverageError("%s:%d: the row names no checker" % (PLAN.name, index + 2))
-            listed += [(checker.group(1), label) for label in re.findall(r"``(\w+)``", row.group(1))]
+            for label in re.findall(r"``(\w+)``", row.group(1)):
+                listed[label] = checker.group(1)
         index += 1
     if not listed:
         raise CoverageError("section %r of %s lists no cover point" % (PLAN_SECTION, PLAN.name))
     return listed
 
 
-def check_zeroed(path, points):
-    """Failures of one data file whose counts were not zeroed at the first reset release."""
-    counts = {}
-    for fields, count in points:
-        if fields["t"] == "user" and fields.get("page", "").split("/", 1)[-1] == ZERO_HOOK:
-            counts[fields.get("o", "")] = counts.get(fields.get("o", ""), 0) + count
-    if set(counts) != {BEFORE_RELEASE, AFTER_RELEASE}:
-        return ["%s holds no cover points of %s, so its counts were not zeroed at reset" % (path, ZERO_HOOK)]
-    failures = []
-    if counts[BEFORE_RELEASE]:
-        failures.append("%s counts from before the first reset release" % path)
-    if not counts[AFTER_RELEASE]:
-        failures.append("%s holds no count after the first reset release" % path)
-    return failures
+def defined_labels():
+    """Checker module of every labelled cover property in dv/sva."""
+    defined = {}
+    for path in sorted(CHECKERS.glob("*.sv")):
+        text = path.read_text()
+        modules = [(match.start(), match.group(1)) for match in re.finditer(r"^\s*module\s+(\w+)", text, re.M)]
+        for match in re.finditer(r"(\w+)\s*:\s*cover\s+property", text):
+            owners = [name for start, name in modules if start < match.start()]
+            defined[match.group(1)] = owners[-1] if owners else ""
+    return defined
 
 
-def newest_source():
-    newest = None
-    for folder in ("rtl", "dv/sva", "dv/tb/bv_cov_zero.sv"):
-        for path in [ROOT / folder] + list((ROOT / folder).rglob("*")):
-            if path.is_file() and (newest is None or path.stat().st_mtime > newest.stat().st_mtime):
-                newest = path
-    return newest
+def rtl_modules():
+    modules = set()
+    for path in (ROOT / "rtl").rglob("*.v"):
+        modules.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M))
+    return modules
 
 
-def merge(files):
-    tool = shutil.which("verilator_coverage")
-    if not tool:
-        raise CoverageError("verilator_coverage is not on PATH")
-    merged = DATA / "merged.dat"
-    commands = [
-        [tool, "--write", str(merged)] + [str(path) for path in files],
-        [tool, "--annotate", str(DATA / "annotated"), "--annotate-min", "1", str(merged)],
-        [tool, "--write-info", str(DATA / "coverage.info"), str(merged)],
-    ]
-    for command in commands:
-        result = subprocess.run(command, capture_output=True, text=True)
-        if result.returncode != 0:
-            raise CoverageError("%s failed:\n%s" % (" ".join(command[:2]), result.stderr.strip()))
-    return merged
+def outside_rtl(report, kind, modules):
+    """Design units with points of one type that no file of rtl/ defines."""
+    # a specialization of a parameterized module carries its parameters after a double underscore
+    return sorted(name for name, figures in report.get("Design Unit Coverage Summary", [])
+                  if kind in figures and name.split("__", 1)[0] not in modules)
 
 
-def source_text(path, cache):
-    if path not in cache:
-        cache[path] = (ROOT / path).read_text(errors="replace").splitlines()
-    return cache[path]
+def build_of(path):
+    return path.relative_to(DATA).parts[-2] if len(path.relative_to(DATA).parts) > 1 else "."
 
 
-def matches(waiver, path, text):
-    """Whole trimmed source line against the pattern, in which only * is special."""
-    pattern = ".*".join(re.escape(part) for part in waiver["pattern"].split("*"))
-    return path == waiver["file"] and re.fullmatch(pattern, text.strip()) is not None
+def report():
+    failures = check_exclusions()
+    files = data_files()
 
+    with ThreadPoolExecutor(max_workers=4) as pool:
+        for found in pool.map(check_zeroed, files):
+            failures += found
 
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    merged = DATA / MERGED
+    run_tool("--write", merged, *files)
+    shutil.rmtree(DATA / "annotated", ignore_errors=True)
+    run_tool("--annotate", DATA / "annotated", "--annotate-min", "1", merged)
+    run_tool("--write-info", DATA / "coverage.info", merged)
 
-
-def report(args):
-    failures = []
-    files = sorted(DATA.rglob("*.dat"))
-    files = [path for path in files if path.name != "merged.dat"]
-    if not files:
-        raise CoverageError("no coverage data under %s, run make test first" % DATA.relative_to(ROOT))
-    newest = newest_source()
-    stale = [path for path in files if path.stat().st_mtime < newest.stat().st_mtime]
-    if stale:
-        raise CoverageError("%d coverage files are older than %s, run make test again:\n  %s" % (
-            len(stale), newest.relative_to(ROOT), "\n  ".join(str(path.relative_to(ROOT)) for path in stale[:10])))
-    for path in files:
-        failures += check_zeroed(path, parse_points(path))
-    points = parse_points(merge(files))
-
-    waivers = read_waivers()
-    listed = read_plan()
-    units = unit_map()
-    cache = {}
-
-    # lines and branch arms of rtl/, merged over builds and instances
-    line_hits = defaultdict(int)
-    arm_hits = defaultdict(int)
-    covers = defaultdict(dict)
-    unnamed = set()
-    for fields, count in points:
-        source = Path(fields["f"])
-        try:
-            path = source.resolve().relative_to(ROOT).as_posix()
-        except ValueError:
-            if "/rtl/" in fields["f"] or "/dv/sva/" in fields["f"]:
-                raise CoverageError("coverage data names %s, outside this tree" % fields["f"])
-            continue
-        kind = fields["t"]
-        if path.startswith("rtl/") and kind == "line":
-            for line in line_span(fields):
-                line_hits[(path, line)] += count
-            if fields.get("o", "block") != "block":
-                arm_hits[(path, int(fields["l"]), fields.get("n", ""), fields["o"])] += count
-        elif path.startswith("rtl/") and kind == "branch":
-            arm_hits[(path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
-        elif path.startswith("dv/sva/") and kind in ("user", "covergroup"):
-            # parameterized copies of a module carry a suffix after a double underscore
-            checker = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
-            label = fields.get("o", "") if kind == "user" else fields.get("h", "")
-            if kind == "user" and label == "cover":
-                unnamed.add("%s:%s" % (path, fields["l"]))
-                continue
-            instances = covers[(checker, label)]
-            instances[fields.get("h", "")] = instances.get(fields.get("h", ""), 0) + count
-
-    for place in sorted(unnamed):
-        failures.append("cover property without a label at %s, give it one so the plan can name it" % place)
-
-    # exclusions
-    excluded_lines = set()
-    for key in line_hits:
-        path, line = key
-        for waiver in waivers:
-            if waiver["kind"] == "line" and matches(waiver, path, source_text(path, cache)[line - 1]):
-                excluded_lines.add(key)
-                waiver["matched" if line_hits[key] == 0 else "missed"] += 1
-    excluded_arms = set()
-    for key in arm_hits:
-        path, line, _, arm = key
-        for waiver in waivers:
-            if waiver["kind"] == "branch" and waiver["arm"] in ("", arm) and \
-                    matches(waiver, path, source_text(path, cache)[line - 1]):
-                excluded_arms.add(key)
-                waiver["matched" if arm_hits[key] == 0 else "missed"] += 1
-    for waiver in waivers:
-        if not waiver["matched"] and not waiver["missed"]:
-            failures.append("%s matches no %s point of %s" % (waiver["where"], waiver["kind"], waiver["file"]))
-
-    # figures per unit
-    table = defaultdict(lambda: [0, 0, 0, 0])
-    for key, count in line_hits.items():
-        if key not in excluded_lines:
-            row = table[unit_of(key[0], units)]
-            row[1] += 1
-            row[0] += count > 0
-    for key, count in arm_hits.items():
-        if key not in excluded_arms:
-            row = table[unit_of(key[0], units)]
-            row[3] += 1
-            row[2] += count > 0
-    total = [sum(row[index] for row in table.values()) for index in range(4)]
-    out = []
-    out.append("coverage of rtl/ from %d test runs" % len(files))
-    out.append("")
-    out.append("%-8s %15s %8s %15s %8s" % ("unit", "lines", "", "branches", ""))
-    for unit in sorted(table):
-        row = table[unit]
-        out.append("%-8s %7d / %5d %7.1f%% %7d / %5d %7.1f%%" % (
-            unit, row[0], row[1], percent(row[0], row[1]), row[2], row[3], percent(row[2], row[3])))
-    out.append("%-8s %7d / %5d %7.1f%% %7d / %5d %7.1f%%" % (
-        "total", total[0], total[1], percent(total[0], total[1]), total[2], total[3], percent(total[2], total[3])))
-    if percent(total[0], total[1]) < LINE_TARGET:
-        failures.append("line coverage %.1f%% is below %.0f%%" % (percent(total[0], total[1]), LINE_TARGET))
-    if percent(total[2], total[3]) < BRANCH_TARGET:
-        failures.append("branch coverage %.1f%% is below %.0f%%" % (percent(total[2], total[3]), BRANCH_TARGET))
-
-    raw_lines = sum(1 for count in line_hits.values() if count), len(line_hits)
-    raw_arms = sum(1 for count in arm_hits.values() if count), len(arm_hits)
-    out.append("%-8s %7d / %5d %7.1f%% %7d / %5d %7.1f%%" % (
-        "no excl.", raw_lines[0], raw_lines[1], percent(*raw_lines), raw_arms[0], raw_arms[1], percent(*raw_arms)))
-
-    out.append("")
-    out.append("exclusions (uncovered points excluded, covered points matched)")
-    for waiver in waivers:
-        out.append("  %s: %s %s, %d uncovered, %d covered" % (
-            waiver["where"], waiver["file"], waiver["kind"] + (":" + waiver["arm"] if waiver["arm"] else ""),
-            waiver["matched"], waiver["missed"]))
+    out = ["coverage of rtl/ from %d test runs, counted from the first reset release" % len(files), ""]
+    details = []
+    builds = sorted({build_of(path) for path in files})
+    modules = rtl_modules()
+    out.append("%-10s %s" % ("", "".join("%22s" % build for build in builds + ["all builds"])))
+    for kind, name, target in TARGETS:
+        row = []
+        for build in builds:
+            subset = [path for path in files if build_of(path) == build]
+            hit, total = summary(read_report(run_tool("--filter-type", kind, "--report", "summary", *subset),
+                                             build), kind, "the %s data of build %s" % (kind, build))
+            row.append("%7d / %5d %5.1f%%" % (hit, total, 100.0 * hit / total))
+        text = run_tool("--filter-type", kind, "--report", "summary,hier", merged)
+        details += ["", text]
+        merged_report = read_report(text, kind)
+        hit, total = summary(merged_report, kind, "the merged %s data" % kind)
+        for unit in outside_rtl(merged_report, kind, modules):
+            failures.append("%s points of %s, which is not in rtl/, count in the figures" % (kind, unit))
+        row.append("%7d / %5d %5.1f%%" % (hit, total, 100.0 * hit / total))
+        out.append("%-10s %s" % (name, "".join("%22s" % cell for cell in row)))
+        if 100.0 * hit < target * total:
+            failures.append("%s coverage %.1f%% is below %.0f%%" % (kind, 100.0 * hit / total, target))
 
     # cover points of the plan
-    out.append("")
-    out.append("cover points (hits, and instances hit of those bound)")
-    for key in listed:
-        if key not in covers:
-            failures.append("cover point %s.%s of the plan is not in the coverage data" % key)
-            out.append("  %-16s %-28s %s" % (key[0], key[1], "absent"))
+    listed = read_plan()
+    defined = defined_labels()
+    text = run_tool("--filter-type", "user", "--report", "hier", merged)
+    details += ["", text]
+    covers = leaf_figures(read_report(text, "the merged user data"))
+    out += ["", "cover points (points hit of the points in the data, one per build and checker specialization)"]
+    for label, checker in listed.items():
+        if defined.get(label) != checker:
+            failures.append("cover point %s of the plan is not a cover property of %s in dv/sva" % (label, checker))
+        if label not in covers:
+            failures.append("cover point %s of the plan is not in the coverage data" % label)
+            out.append("  %-28s %-16s %s" % (label, checker, "absent"))
             continue
-        hits = sum(covers[key].values())
-        reached = sum(1 for count in covers[key].values() if count)
-        out.append("  %-16s %-28s %10d  %d/%d" % (key[0], key[1], hits, reached, len(covers[key])))
-        if hits == 0:
-            failures.append("cover point %s.%s was never hit" % key)
-    for key in sorted(set(covers) - set(listed)):
-        failures.append("cover point %s.%s is not listed in the plan" % key)
-        out.append("  %-16s %-28s %10d  not in the plan" % (key[0], key[1], sum(covers[key].values())))
-
-    # uncovered code for test writers
-    detail = ["", "uncovered lines"]
-    for path, line in sorted(key for key, count in line_hits.items() if count == 0 and key not in excluded_lines):
-        detail.append("  %s:%d: %s" % (path, line, source_text(path, cache)[line - 1].strip()))
-    detail += ["", "uncovered branch arms"]
-    for path, line, _, arm in sorted(key for key, count in arm_hits.items() if count == 0 and key not in excluded_arms):
-        detail.append("  %s:%d %s: %s" % (path, line, arm, source_text(path, cache)[line - 1].strip()))
+        out.append("  %-28s %-16s %5d / %d" % (label, checker, covers[label][0], covers[label][1]))
+        if not covers[label][0]:
+            failures.append("cover point %s was never hit" % label)
+    for label in sorted(set(covers) - set(listed) - {BEFORE_RELEASE, AFTER_RELEASE}):
+        failures.append("cover point %s is not listed in the plan" % label)
+        out.append("  %-28s %-16s %5d / %d  not in the plan" % (label, "", covers[label][0], covers[label][1]))
 
     text = "\n".join(out)
-    (DATA / "report.txt").write_text(text + "\n" + "\n".join(detail) + "\n")
+    (DATA / "report.txt").write_text(text + "\n" + "\n".join(details) + "\n")
     print(text)
-    if args.uncovered:
-        print("\n".join(detail))
-    print("\nfull report: %s, annotated sources: %s" % (
-        (DATA / "report.txt").relative_to(ROOT), (DATA / "annotated").relative_to(ROOT)))
+    print("\nfull report: %s, annotated sources (uncovered points marked %%00): %s" % (
+        DATA / "report.txt", DATA / "annotated"))
     return failures
 
 
 def main():
-    parser = argparse.ArgumentParser(description="merge the coverage of make test and check it")
-    parser.add_argument("--uncovered", action="store_true", help="also print every uncovered line and branch arm")
-    args = parser.parse_args()
+    if len(sys.argv) > 1:
+        print("usage: %s (reads %s, or BV_COVERAGE_ROOT)" % (sys.argv[0], DATA), file=sys.stderr)
+        return 2
     try:
-        failures = report(args)
+        failures = report()
     except (CoverageError, OSError) as error:
         print("coverage: %s" % error, file=sys.stderr)
         return 1

@@ -57,6 +57,7 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_ROOT = Path(os.environ.get("BV_COVERAGE_ROOT", ROOT / "build" / "coverage"))
 # zeroes the counts at the first reset release and leaves the proof of it in every data file
 COVERAGE_HOOK = ROOT / "dv" / "tb" / "bv_cov_zero.sv"
+COVERAGE_CONFIG = ROOT / "dv" / "coverage.vlt"
 
 
 def read_file_list(path):
@@ -128,9 +129,10 @@ def waiver_config():
 
 
 def coverage_config():
-    """Coverage off in the bound checkers and the zeroing hook, whose cover properties still count."""
-    return _config_file("coverage.vlt", '`verilator_config\ncoverage_off -file "*/dv/sva/*"\n'
-                        'coverage_off -file "*/dv/tb/*"\n')
+    """The coverage exclusions of dv/coverage.vlt, which make coverage checks for their reasons."""
+    if not COVERAGE_CONFIG.is_file():
+        raise FileNotFoundError("%s does not exist" % COVERAGE_CONFIG)
+    return COVERAGE_CONFIG
 
 
 def public_config(module=TOPLEVEL, name="public.vlt"):
