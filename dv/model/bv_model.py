@@ -926,8 +926,19 @@ class BvModel:
     def errors(self, name):
         return self._errors[name].total[0]
 
+    def counted(self, name, index=None):
+        """Events of a statistic or error counter counted so far, read or not. Error counters take index None."""
+        if index is None:
+            return self._errors[name].counted[0]
+        if name == "g_xoff_cycles":
+            return self.stat(name, index)
+        return self._stats[name].counted[self._index(index)]
+
     def irq_status(self):
         return self._irq_status
+
+    def irq_enable(self):
+        return self._irq_enable
 
     def irq(self):
         return 1 if self._irq_status & self._irq_enable else 0

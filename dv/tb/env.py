@@ -328,6 +328,12 @@ class Env:
         self.first_accept_edge = None
         self.check_ready_high = False
         self.irq_check = True
+        self.irq_exact = False
+        self.irq_checked = 0
+        self.irq_high = 0
+        self.irq_rises = 0
+        self.irq_falls = 0
+        self.irq_last = 0
         self.waiters = []
         self.in_flight = {}
         self.since_reset = None
@@ -616,6 +622,36 @@ class Env:
         if not condition:
             self.sb.error(text)
 
+    # interrupt pin
+
+    def check_irq_every_cycle(self):
+        """Compare irq with the model in every cycle from now on, reset included, and count from zero.
+
+        The model sets a status bit in cycle n + 4 for an error of batch n, which the engine must match
+        exactly, so this check replaces the one that waits for quiet cycles.
+        """
+        self.irq_exact = True
+        self.irq_checked = 0
+        self.irq_high = 0
+        self.irq_rises = 0
+        self.irq_falls = 0
+        self.irq_last = 0
+
+    def _check_irq(self, edge):
+        irq = self.read_irq()
+        held = self.rst_driven == 0
+        model = self.model
+        want = 0 if held else model.irq()
+        self.irq_checked += 1
+        self.irq_high += irq
+        self.irq_rises += irq and not self.irq_last
+        self.irq_falls += self.irq_last and not irq
+        self.irq_last = irq
+        if irq != want:
+            self.sb.error("irq in cycle %d: expected %d, seen %d, %s" % (
+                edge, want, irq, "rst_core_n low" if held else "model IRQ_STATUS %#x and IRQ_ENABLE %#x"
+                % (model.irq_status(), model.irq_enable())))
+
     # clock loop
 
     async def _run(self):
@@ -761,6 +797,8 @@ class Env:
             txn.window.append(self.model.counter(*self.live_names[txn.address]))
         readies = (self.enq[0].ready_now, self.enq[1].ready_now, self.rel[0].ready_now, self.rel[1].ready_now)
         valids = sum(lane.valid_now for lane in self.vrd + self.rsp)
+        if self.irq_exact:
+            self._check_irq(edge)
 
         if self.rst_driven == 0:
             pfc_valid = self.read_pfc_valid()
@@ -793,7 +831,7 @@ class Env:
         pfc_quanta = self.read_pfc_quanta() if (pfc_classes or not edge & 7) else None
         sb.pfc(edge, pfc_valid, pfc_classes, pfc_quanta, self.ports)
 
-        if self.irq_check and sb.quiet(edge):
+        if self.irq_check and not self.irq_exact and sb.quiet(edge):
             irq = self.read_irq()
             if irq != self.model.irq():
                 sb.error("irq in cycle %d: expected %d, seen %d" % (edge, self.model.irq(), irq))

@@ -5,6 +5,8 @@ from .regmap import D
 
 VERDICT_MIN = 5
 RESPONSE_MIN = 7
+# cycles from acceptance to the first cycle an output can be valid
+FIRST_VALID = {"vrd": VERDICT_MIN - 1, "rsp": RESPONSE_MIN - 1}
 
 # an irq status change that no error event of the last QUIET_EDGES edges can still reach
 QUIET_EDGES = 12
@@ -189,3 +191,90 @@ class Scoreboard:
 
 def _quanta_text(value):
     return "[" + " ".join("%04x" % ((value >> (16 * prio)) & 0xFFFF) for prio in range(8)) + "]"
+
+
+class ReadWindow:
+    """Checks each watched read-to-clear value against the model's count in some cycle of the access."""
+
+    def __init__(self, env, targets):
+        self.env = env
+        self.targets = dict(targets)
+        self.open = {}
+        self.reads = 0
+        self.nonzero = 0
+        env.sample_hooks.append(self.sample)
+        env.retire_hooks.append(self.retire)
+
+    def counted(self, address):
+        name, index = self.targets[address]
+        return self.env.model.counted(name, index)
+
+    def sample(self, edge):
+        txn = self.env.apb.current
+        if txn is not None and not txn.write and txn.address in self.targets:
+            self.open.setdefault(txn, []).append(self.counted(txn.address))
+
+    def retire(self, edge):
+        for txn in [txn for txn in self.open if txn.done]:
+            window = self.open.pop(txn) + [self.counted(txn.address)]
+            name, index = self.targets[txn.address]
+            if txn.pslverr:
+                self.env.sb.error("read of %s%s answered pslverr" % (name, index))
+                continue
+            before = self.env.sb.rc_sum[txn.address] - txn.data
+            allowed = sorted(set(value - before for value in window))
+            self.reads += 1
+            self.nonzero += txn.data != 0
+            if txn.data not in allowed:
+                self.env.sb.error("%s%s read at edge %d (access from edge %d): %d, the model counts one of %s "
+                                  "unread events over the access" % (name, index, edge, txn.start_edge,
+                                                                      txn.data, allowed))
+
+
+class OutputLatency:
+    """An output whose lane is empty and ready when it first can be valid must be taken at the next edge."""
+
+    def __init__(self, env):
+        self.env = env
+        self.keys = [(kind, lane) for kind in ("vrd", "rsp") for lane in (0, 1)]
+        self.waiting = {key: deque() for key in self.keys}
+        self.ready = {key: {} for key in self.keys}
+        self.last_out = {key: None for key in self.keys}
+        self.strict = 0
+        self.late = 0
+        env.sample_hooks.append(self.sample)
+        env.retire_hooks.append(self.retire)
+
+    def sample(self, edge):
+        for kind, lanes in (("vrd", self.env.vrd), ("rsp", self.env.rsp)):
+            for lane in lanes:
+                history = self.ready[(kind, lane.lane)]
+                history[edge] = lane.ready_driven
+                history.pop(edge - 200, None)
+
+    def retire(self, edge):
+        for key in self.keys:
+            kind, lane = key
+            queue = self.env.sb.expect[kind][lane]
+            fresh = []
+            for ticket in reversed(queue):
+                if ticket.accept_edge != edge:
+                    break
+                fresh.append(ticket)
+            self.waiting[key].extend(reversed(fresh))
+            waiting = self.waiting[key]
+            while waiting and waiting[0].done:
+                ticket = waiting.popleft()
+                if ticket.lost or ticket.out_edge is None:
+                    self.last_out[key] = None
+                    continue
+                first = ticket.accept_edge + FIRST_VALID[kind]
+                previous = self.last_out[key]
+                if (previous is None or previous <= first) and self.ready[key].get(first) == 1:
+                    self.strict += 1
+                    if ticket.out_edge != first + 1:
+                        self.late += 1
+                        self.env.sb.error("%s%d tag %#x accepted at edge %d taken at edge %d, with its lane empty "
+                                          "and ready in cycle %d" % (kind, lane, ticket.op.tag, ticket.accept_edge,
+                                                                     ticket.out_edge, first))
+                self.last_out[key] = ticket.out_edge

@@ -6,9 +6,7 @@ import pytest
 from tb import mac, runner, scenarios
 from tb.config import random_config, slope, slope_term
 from tb.regmap import D
-
-from test_top_over_release import OutputLatency
-from test_top_stat_flush import ReadWindow
+from tb.scoreboard import OutputLatency, ReadWindow
 
 # every size in the shrink, wait, grow order of the configuration rule
 SIZES = ("shared", "hdrm", "greserve", "qreserve")

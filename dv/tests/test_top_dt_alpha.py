@@ -4,7 +4,7 @@ import pytest
 from tb import runner, scenarios
 from tb.regmap import D
 from tb.scenarios import base_config
-from test_top_apb_protocol import BackgroundReads, IrqWrites, StrictEnv
+from tb.strict import BackgroundReads, IrqWrites, StrictEnv
 
 ALPHA_SETS = ((0, 1, 2, 3), (4, 5, 6, 7), (7, 0, 5, 2), (3, 6, 1, 4))
 CYCLES = 600

@@ -1,5 +1,4 @@
 import os
-from collections import deque
 
 import cocotb
 import pytest
@@ -10,64 +9,12 @@ from tb import mac, runner, scenarios
 from tb.config import random_config
 from tb.env import Ticket
 from tb.regmap import D
+from tb.scoreboard import OutputLatency
 from tb.traffic import Packet
 
 LENGTH_MAX = 63
 EDGE_PROFILE = D["NUM_GPROF"] - 1
 READY_STREAK = 4
-
-
-# cycles from acceptance to the first cycle an output can be valid
-FIRST_VALID = {"vrd": 4, "rsp": 6}
-
-
-class OutputLatency:
-    """An output whose lane is empty and ready when it first can be valid must be taken at the next edge."""
-
-    def __init__(self, env):
-        self.env = env
-        self.keys = [(kind, lane) for kind in ("vrd", "rsp") for lane in (0, 1)]
-        self.waiting = {key: deque() for key in self.keys}
-        self.ready = {key: {} for key in self.keys}
-        self.last_out = {key: None for key in self.keys}
-        self.strict = 0
-        self.late = 0
-        env.sample_hooks.append(self.sample)
-        env.retire_hooks.append(self.retire)
-
-    def sample(self, edge):
-        for kind, lanes in (("vrd", self.env.vrd), ("rsp", self.env.rsp)):
-            for lane in lanes:
-                history = self.ready[(kind, lane.lane)]
-                history[edge] = lane.ready_driven
-                history.pop(edge - 200, None)
-
-    def retire(self, edge):
-        for key in self.keys:
-            kind, lane = key
-            queue = self.env.sb.expect[kind][lane]
-            fresh = []
-            for ticket in reversed(queue):
-                if ticket.accept_edge != edge:
-                    break
-                fresh.append(ticket)
-            self.waiting[key].extend(reversed(fresh))
-            waiting = self.waiting[key]
-            while waiting and waiting[0].done:
-                ticket = waiting.popleft()
-                if ticket.lost or ticket.out_edge is None:
-                    self.last_out[key] = None
-                    continue
-                first = ticket.accept_edge + FIRST_VALID[kind]
-                previous = self.last_out[key]
-                if (previous is None or previous <= first) and self.ready[key].get(first) == 1:
-                    self.strict += 1
-                    if ticket.out_edge != first + 1:
-                        self.late += 1
-                        self.env.sb.error("%s%d tag %#x accepted at edge %d taken at edge %d, with its lane empty "
-                                          "and ready in cycle %d" % (kind, lane, ticket.op.tag, ticket.accept_edge,
-                                                                     ticket.out_edge, first))
-                self.last_out[key] = ticket.out_edge
 
 
 class Edge:

@@ -3,7 +3,7 @@ import pytest
 
 from tb import runner, scenarios
 from tb.scenarios import base_config
-from test_top_apb_protocol import BackgroundReads, IrqWrites, StrictEnv
+from tb.strict import BackgroundReads, IrqWrites, StrictEnv
 
 REFRESH = 40
 

@@ -6,7 +6,7 @@ from tb import runner, scenarios
 from tb.config import random_config
 from tb.regmap import D
 from tb.scenarios import base_config
-from test_top_apb_protocol import IrqWrites, StrictEnv
+from tb.strict import IrqWrites, StrictEnv
 
 # edges from a chosen event to the assertion of rst_core_n
 OFFSETS = range(0, 5)

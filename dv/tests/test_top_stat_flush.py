@@ -7,6 +7,7 @@ from tb import mac, runner, scenarios
 from tb.env import Ticket
 from tb.regmap import D
 from tb.scenarios import base_config
+from tb.scoreboard import ReadWindow
 from tb.traffic import Packet
 
 # most events that reach one statistic in a cycle
@@ -56,75 +57,6 @@ def flush_config(env):
     config.pfc[PAUSED[0]].update(enable=1, quanta=0x40, refresh=0)
     assert config.obeys_rule()
     return config
-
-
-class ReadWindow:
-    """Checks each watched read-to-clear value against the model's count in some cycle of the access."""
-
-    def __init__(self, env, targets):
-        self.env = env
-        self.targets = dict(targets)
-        self.open = {}
-        self.reads = 0
-        self.nonzero = 0
-        env.sample_hooks.append(self.sample)
-        env.retire_hooks.append(self.retire)
-
-    def counted(self, address):
-        model = self.env.model
-        name, index = self.targets[address]
-        if index is None:
-            return model._errors[name].counted[0]
-        if name == "g_xoff_cycles":
-            return model.stat(name, index)
-        return model._stats[name].counted[model._index(index)]
-
-    def sample(self, edge):
-        txn = self.env.apb.current
-        if txn is not None and not txn.write and txn.address in self.targets:
-            self.open.setdefault(txn, []).append(self.counted(txn.address))
-
-    def retire(self, edge):
-        for txn in [txn for txn in self.open if txn.done]:
-            window = self.open.pop(txn) + [self.counted(txn.address)]
-            name, index = self.targets[txn.address]
-            if txn.pslverr:
-                self.env.sb.error("read of %s%s answered pslverr" % (name, index))
-                continue
-            before = self.env.sb.rc_sum[txn.address] - txn.data
-            allowed = sorted(set(value - before for value in window))
-            self.reads += 1
-            self.nonzero += txn.data != 0
-            if txn.data not in allowed:
-                self.env.sb.error("%s%s read at edge %d (access from edge %d): %d, the model counts one of %s "
-                                  "unread events over the access" % (name, index, edge, txn.start_edge,
-                                                                      txn.data, allowed))
-
-
-class IrqPin:
-    """irq in every cycle against the model, which sets a status bit in cycle n + 4 for an error of batch n."""
-
-    def __init__(self, env):
-        self.env = env
-        self.cycles = 0
-        self.high = 0
-        self.rises = 0
-        self.falls = 0
-        self.last = 0
-        env.sample_hooks.append(self.sample)
-
-    def sample(self, edge):
-        env = self.env
-        seen = env.read_irq()
-        expected = env.model.irq()
-        self.cycles += 1
-        self.high += seen
-        self.rises += seen and not self.last
-        self.falls += self.last and not seen
-        self.last = seen
-        if seen != expected:
-            env.sb.error("irq in cycle %d: %d, the model gives %d from IRQ_STATUS %#x and IRQ_ENABLE %#x"
-                         % (edge, seen, expected, env.model.irq_status(), env.model._irq_enable))
 
 
 class Sources:
@@ -263,9 +195,8 @@ async def flush_phases(env, part):
     elif part == "errors":
         # every error kind on all four lanes in bursts, with the interrupt enabled and cleared at random
         sources.mode = "errors"
-        pin = IrqPin(env)
+        env.check_irq_every_cycle()
         await env.write(D["REG_IRQ_ENABLE"], (1 << D["IRQ_W"]) - 1)
-        env.irq_check = False
         bursts = env.rng
         end = env.edge + 20000
         while env.edge < end:
@@ -290,12 +221,11 @@ async def flush_phases(env, part):
         env.set_traffic(enq=0.0, rel=0.0)
         await env.drain()
         summary = "interrupt pin: %d cycles compared, %d high, %d rises, %d falls" % (
-            pin.cycles, pin.high, pin.rises, pin.falls)
+            env.irq_checked, env.irq_high, env.irq_rises, env.irq_falls)
         env.log.info(summary)
         print(summary)
-        env.check(pin.rises > 10 and pin.falls > 10, "the interrupt pin rose %d and fell %d times only"
-                  % (pin.rises, pin.falls))
-        env.irq_check = True
+        env.check(env.irq_rises > 10 and env.irq_falls > 10, "the interrupt pin rose %d and fell %d times only"
+                  % (env.irq_rises, env.irq_falls))
     else:
         # two overflows per cycle, each counted in Q_DROPS, G_HDRM_OVF and HDRM_OVF_COUNT
         sources.mode = "overflow"
