@@ -13,6 +13,9 @@ FORMAL_PROOFS := \
 	bv_top_lanes.order \
 	bv_top_lanes.ready \
 	$(addprefix bv_gate_hold.,$(GATE_TASKS)) \
+	bv_commit_enq.gh \
+	bv_commit_enq.gr \
+	bv_commit_enq.qr \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
 	$(addprefix bv_acct_update.,$(ACCT_TASKS)) \
 	bv_adm_rls \
@@ -23,8 +26,12 @@ FORMAL_PROOFS := \
 	bv_adm_enq.rooms \
 	bv_adm_enq.lane0 \
 	bv_adm_rooms.helpers \
+	bv_commit_enq.pools \
+	bv_commit_enq.carried \
 	bv_adm_rooms.pairs \
 	bv_adm_enq_window \
+	bv_commit_enq.window \
+	bv_commit_enq.split \
 	bv_pfc_xoff \
 	bv_adm_fwd \
 	bv_adm_que \
