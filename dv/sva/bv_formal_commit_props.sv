@@ -47,7 +47,36 @@ module bv_formal_commit_props #(
     acct_out_total,
     acct_in_sh_use,
     acct_out_sh_use,
-    acct_hr_use
+    acct_hr_use,
+    rel_valid_s1,
+    rel_grp_s1,
+    rel_que_s1,
+    fetch_gr_s1,
+    fetch_gs_s1,
+    fetch_gh_s1,
+    fetch_qr_s1,
+    fetch_qs_s1,
+    rel_valid_s2,
+    rel_malformed_s2,
+    rel_len_s2,
+    rel_grp_s2,
+    rel_que_s2,
+    rel_cnt_gt_s2,
+    rel_cnt_gh_s2,
+    rel_cnt_gs_s2,
+    rel_cnt_qt_s2,
+    rel_cnt_qs_s2,
+    rel_grp_match_s2,
+    rel_que_match_s2,
+    rel_same_grp_s2,
+    rel_same_que_s2,
+    rel_len_pair_s2,
+    rel_eff_s2,
+    rel_gr_s2,
+    rel_gs_s2,
+    rel_gh_s2,
+    rel_qr_s2,
+    rel_qs_s2
 );
 
   // shared include, most of its constants belong to other units
@@ -55,6 +84,9 @@ module bv_formal_commit_props #(
   `include "bv_defs.vh"
   `include "bv_widths.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // counts reach the release decision saturated to 13 bits
+  localparam ROOM_W = 13;
 
   input wire clk;
   input wire rst_n;
@@ -101,6 +133,35 @@ module bv_formal_commit_props #(
   input wire [CNT_W-1:0] acct_in_sh_use;
   input wire [CNT_W-1:0] acct_out_sh_use;
   input wire [CNT_W-1:0] acct_hr_use;
+  input wire [1:0] rel_valid_s1;
+  input wire [2*GIDX_W-1:0] rel_grp_s1;
+  input wire [2*QIDX_W-1:0] rel_que_s1;
+  input wire [2*CNT_W-1:0] fetch_gr_s1;
+  input wire [2*CNT_W-1:0] fetch_gs_s1;
+  input wire [2*CNT_W-1:0] fetch_gh_s1;
+  input wire [2*CNT_W-1:0] fetch_qr_s1;
+  input wire [2*CNT_W-1:0] fetch_qs_s1;
+  input wire [1:0] rel_valid_s2;
+  input wire [1:0] rel_malformed_s2;
+  input wire [2*LEN_W-1:0] rel_len_s2;
+  input wire [2*GIDX_W-1:0] rel_grp_s2;
+  input wire [2*QIDX_W-1:0] rel_que_s2;
+  input wire [2*ROOM_W-1:0] rel_cnt_gt_s2;
+  input wire [2*ROOM_W-1:0] rel_cnt_gh_s2;
+  input wire [2*ROOM_W-1:0] rel_cnt_gs_s2;
+  input wire [2*ROOM_W-1:0] rel_cnt_qt_s2;
+  input wire [2*ROOM_W-1:0] rel_cnt_qs_s2;
+  input wire [7:0] rel_grp_match_s2;
+  input wire [7:0] rel_que_match_s2;
+  input wire rel_same_grp_s2;
+  input wire rel_same_que_s2;
+  input wire [LEN_W:0] rel_len_pair_s2;
+  input wire [1:0] rel_eff_s2;
+  input wire [2*LEN_W-1:0] rel_gr_s2;
+  input wire [2*LEN_W-1:0] rel_gs_s2;
+  input wire [2*LEN_W-1:0] rel_gh_s2;
+  input wire [2*LEN_W-1:0] rel_qr_s2;
+  input wire [2*LEN_W-1:0] rel_qs_s2;
 
   // signed sums wide enough for every counter of the build
   localparam SUM_W = 32;
@@ -242,6 +303,172 @@ module bv_formal_commit_props #(
       returns_covered &= returned <= count(acct_q_sh_use[CNT_W*que+:CNT_W]);
     end
   end
+
+  // the counts the release decision reads, against the counters and the batch in S3
+  localparam signed [SUM_W-1:0] ROOM_HIGH = 256;
+  localparam signed [SUM_W-1:0] COUNT_MAX = 1023;
+
+  function automatic signed [SUM_W-1:0] room(input [ROOM_W-1:0] value);
+    begin
+      room = {{(SUM_W - ROOM_W) {value[ROOM_W-1]}}, value};
+    end
+  endfunction
+
+  function automatic signed [SUM_W-1:0] saturated(input signed [SUM_W-1:0] value);
+    begin
+      saturated = (value > ROOM_HIGH) ? ROOM_HIGH : value;
+    end
+  endfunction
+
+  // a count of S2 with the slots of the batch in S3 that its match bits name
+  function automatic signed [SUM_W-1:0] forward(input [ROOM_W-1:0] value, input [NUM_SLOTS-1:0] hit,
+                                                input [NUM_SLOTS*LEN_W-1:0] field);
+    begin
+      forward = room(value);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        forward += take(slot, hit[slot], field);
+      end
+    end
+  endfunction
+
+  reg release_fetch;
+  reg release_counts;
+  reg release_forward;
+  reg release_window;
+  reg [1:0] release_returns;
+  reg [GIDX_W-1:0] grp_at;
+  reg [QIDX_W-1:0] que_at;
+  reg [NUM_SLOTS-1:0] grp_match;
+  reg [NUM_SLOTS-1:0] que_match;
+  reg signed [SUM_W-1:0] total_gt;
+  reg signed [SUM_W-1:0] total_qt;
+  reg signed [SUM_W-1:0] forward_gt;
+  reg signed [SUM_W-1:0] forward_gh;
+  reg signed [SUM_W-1:0] forward_gs;
+  reg signed [SUM_W-1:0] forward_qt;
+  reg signed [SUM_W-1:0] forward_qs;
+  reg signed [SUM_W-1:0] returned;
+  reg shared;
+
+  always @(*) begin
+    release_fetch = 1'b1;
+    release_counts = 1'b1;
+    release_forward = 1'b1;
+    release_window = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      // S1 prefetch
+      grp_at = rel_grp_s1[GIDX_W*lane+:GIDX_W];
+      que_at = rel_que_s1[QIDX_W*lane+:QIDX_W];
+      release_fetch &= !rel_valid_s1[lane] || (
+          fetch_gr_s1[CNT_W*lane+:CNT_W] == acct_g_res_use[CNT_W*grp_at+:CNT_W] &&
+          fetch_gs_s1[CNT_W*lane+:CNT_W] == acct_g_sh_use[CNT_W*grp_at+:CNT_W] &&
+          fetch_gh_s1[CNT_W*lane+:CNT_W] == acct_g_hr_use[CNT_W*grp_at+:CNT_W] &&
+          fetch_qr_s1[CNT_W*lane+:CNT_W] == acct_q_res_use[CNT_W*que_at+:CNT_W] &&
+          fetch_qs_s1[CNT_W*lane+:CNT_W] == acct_q_sh_use[CNT_W*que_at+:CNT_W]);
+
+      // S2 counts, match bits and their forwarding past the batch in S3
+      grp_at = rel_grp_s2[GIDX_W*lane+:GIDX_W];
+      que_at = rel_que_s2[QIDX_W*lane+:QIDX_W];
+      total_gt = count(acct_g_res_use[CNT_W*grp_at+:CNT_W]) +
+          count(acct_g_sh_use[CNT_W*grp_at+:CNT_W]) + count(acct_g_hr_use[CNT_W*grp_at+:CNT_W]);
+      total_qt = count(acct_q_res_use[CNT_W*que_at+:CNT_W]) +
+          count(acct_q_sh_use[CNT_W*que_at+:CNT_W]);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        grp_match[slot] = slot_eff[slot] && slot_grp[GIDX_W*slot+:GIDX_W] == grp_at;
+        que_match[slot] = slot_eff[slot] && slot_que[QIDX_W*slot+:QIDX_W] == que_at;
+      end
+      forward_gt = forward(rel_cnt_gt_s2[ROOM_W*lane+:ROOM_W], rel_grp_match_s2[4*lane+:4] &
+                           slot_eff, slot_len);
+      forward_gh = forward(rel_cnt_gh_s2[ROOM_W*lane+:ROOM_W], rel_grp_match_s2[4*lane+:4] &
+                           slot_eff, slot_gh);
+      forward_gs = forward(rel_cnt_gs_s2[ROOM_W*lane+:ROOM_W], rel_grp_match_s2[4*lane+:4] &
+                           slot_eff, slot_gs);
+      forward_qt = forward(rel_cnt_qt_s2[ROOM_W*lane+:ROOM_W], rel_que_match_s2[4*lane+:4] &
+                           slot_eff, slot_len);
+      forward_qs = forward(rel_cnt_qs_s2[ROOM_W*lane+:ROOM_W], rel_que_match_s2[4*lane+:4] &
+                           slot_eff, slot_qs);
+      release_counts &= !rel_valid_s2[lane] || (
+          (rel_malformed_s2[lane] || rel_len_s2[LEN_W*lane+:LEN_W] != 0) &&
+          room(rel_cnt_gt_s2[ROOM_W*lane+:ROOM_W]) == saturated(total_gt) &&
+          room(rel_cnt_gh_s2[ROOM_W*lane+:ROOM_W]) ==
+              saturated(count(acct_g_hr_use[CNT_W*grp_at+:CNT_W])) &&
+          room(rel_cnt_gs_s2[ROOM_W*lane+:ROOM_W]) ==
+              saturated(count(acct_g_sh_use[CNT_W*grp_at+:CNT_W])) &&
+          room(rel_cnt_qt_s2[ROOM_W*lane+:ROOM_W]) == saturated(total_qt) &&
+          room(rel_cnt_qs_s2[ROOM_W*lane+:ROOM_W]) ==
+              saturated(count(acct_q_sh_use[CNT_W*que_at+:CNT_W])) &&
+          (rel_grp_match_s2[4*lane+:4] & slot_eff) == grp_match &&
+          (rel_que_match_s2[4*lane+:4] & slot_eff) == que_match);
+
+      // a forwarded count is the count after the batch less what saturation took off
+      release_forward &= !rel_valid_s2[lane] || (
+          forward_gt == next_gr[grp_at] + next_gs[grp_at] + next_gh[grp_at] -
+              (total_gt - saturated(total_gt)) &&
+          forward_gh == next_gh[grp_at] - (count(acct_g_hr_use[CNT_W*grp_at+:CNT_W]) -
+              saturated(count(acct_g_hr_use[CNT_W*grp_at+:CNT_W]))) &&
+          forward_gs == next_gs[grp_at] - (count(acct_g_sh_use[CNT_W*grp_at+:CNT_W]) -
+              saturated(count(acct_g_sh_use[CNT_W*grp_at+:CNT_W]))) &&
+          forward_qt == next_qr[que_at] + next_qs[que_at] - (total_qt - saturated(total_qt)) &&
+          forward_qs == next_qs[que_at] - (count(acct_q_sh_use[CNT_W*que_at+:CNT_W]) -
+              saturated(count(acct_q_sh_use[CNT_W*que_at+:CNT_W]))));
+
+      // the input window of the release decision
+      release_window &= !rel_valid_s2[lane] || rel_malformed_s2[lane] || (
+          rel_len_s2[LEN_W*lane+:LEN_W] != 0 &&
+          forward_gt >= 0 && forward_gt <= COUNT_MAX && forward_gh >= 0 &&
+          forward_gh <= COUNT_MAX && forward_gs >= 0 && forward_gs <= COUNT_MAX &&
+          forward_qt >= 0 && forward_qt <= COUNT_MAX && forward_qs >= 0 &&
+          forward_qs <= COUNT_MAX && room(rel_cnt_gt_s2[ROOM_W*lane+:ROOM_W]) >= 0 &&
+          room(rel_cnt_gt_s2[ROOM_W*lane+:ROOM_W]) <= ROOM_HIGH &&
+          room(rel_cnt_gh_s2[ROOM_W*lane+:ROOM_W]) >= 0 &&
+          room(rel_cnt_gh_s2[ROOM_W*lane+:ROOM_W]) <= ROOM_HIGH &&
+          room(rel_cnt_gs_s2[ROOM_W*lane+:ROOM_W]) >= 0 &&
+          room(rel_cnt_gs_s2[ROOM_W*lane+:ROOM_W]) <= ROOM_HIGH &&
+          room(rel_cnt_qt_s2[ROOM_W*lane+:ROOM_W]) >= 0 &&
+          room(rel_cnt_qt_s2[ROOM_W*lane+:ROOM_W]) <= ROOM_HIGH &&
+          room(rel_cnt_qs_s2[ROOM_W*lane+:ROOM_W]) >= 0 &&
+          room(rel_cnt_qs_s2[ROOM_W*lane+:ROOM_W]) <= ROOM_HIGH);
+
+      // Each return of the next batch against the count after the batch in S3. Lane 1 adds
+      // lane 0 where both hit one counter.
+      release_returns[lane] = 1'b1;
+      if (rel_eff_s2[lane]) begin
+        shared = lane == 1 && rel_eff_s2[0] && rel_grp_s2[0+:GIDX_W] == rel_grp_s2[GIDX_W+:GIDX_W];
+        returned = count(rel_gr_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_gr_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= returned <= next_gr[grp_at];
+        returned = count(rel_gs_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_gs_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= returned <= next_gs[grp_at];
+        returned = count(rel_gh_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_gh_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= returned <= next_gh[grp_at];
+        shared = lane == 1 && rel_eff_s2[0] && rel_que_s2[0+:QIDX_W] == rel_que_s2[QIDX_W+:QIDX_W];
+        returned = count(rel_qr_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_qr_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= returned <= next_qr[que_at];
+        returned = count(rel_qs_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_qs_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= returned <= next_qs[que_at];
+      end
+    end
+
+    if (rel_valid_s2 == 2'b11) begin
+      release_counts &= rel_same_grp_s2 == (rel_grp_s2[0+:GIDX_W] == rel_grp_s2[GIDX_W+:GIDX_W]) &&
+          rel_same_que_s2 == (rel_que_s2[0+:QIDX_W] == rel_que_s2[QIDX_W+:QIDX_W]) &&
+          rel_len_pair_s2 == {1'b0, rel_len_s2[0+:LEN_W]} + {1'b0, rel_len_s2[LEN_W+:LEN_W]};
+    end
+  end
+
+  a_formal_release_fetch :
+  assert property (@(posedge clk) disable iff (!live) release_fetch);
+
+  a_formal_release_counts :
+  assert property (@(posedge clk) disable iff (!live) release_counts);
+
+  a_formal_release_forward :
+  assert property (@(posedge clk) disable iff (!live) release_forward);
+
+  a_formal_release_window :
+  assert property (@(posedge clk) disable iff (!live) release_window);
+
+  a_formal_release_returns :
+  assert property (@(posedge clk) disable iff (!live) release_returns == 2'b11);
 
   // what the counters must hold after the edge, and whether they do
   reg signed [SUM_W-1:0] want_gr  [0:NUM_GROUPS-1];
@@ -572,5 +799,34 @@ bind bv_commit bv_formal_commit_props #(
     .acct_out_total      (acct_out_total),
     .acct_in_sh_use      (acct_in_sh_use),
     .acct_out_sh_use     (acct_out_sh_use),
-    .acct_hr_use         (acct_hr_use)
+    .acct_hr_use         (acct_hr_use),
+    .rel_valid_s1        (u_adm.rel_valid_s1),
+    .rel_grp_s1          (u_adm.rel_grp_s1),
+    .rel_que_s1          (u_adm.rel_que_s1),
+    .fetch_gr_s1         (u_acct.rel_gr_s1),
+    .fetch_gs_s1         (u_acct.rel_gs_s1),
+    .fetch_gh_s1         (u_acct.rel_gh_s1),
+    .fetch_qr_s1         (u_acct.rel_qr_s1),
+    .fetch_qs_s1         (u_acct.rel_qs_s1),
+    .rel_valid_s2        (u_adm.rel_valid_s2),
+    .rel_malformed_s2    (u_adm.rel_malformed_s2),
+    .rel_len_s2          (u_adm.rel_len_s2),
+    .rel_grp_s2          (u_adm.rel_grp_s2),
+    .rel_que_s2          (u_adm.rel_que_s2),
+    .rel_cnt_gt_s2       (u_adm.rel_cnt_gt_s2),
+    .rel_cnt_gh_s2       (u_adm.rel_cnt_gh_s2),
+    .rel_cnt_gs_s2       (u_adm.rel_cnt_gs_s2),
+    .rel_cnt_qt_s2       (u_adm.rel_cnt_qt_s2),
+    .rel_cnt_qs_s2       (u_adm.rel_cnt_qs_s2),
+    .rel_grp_match_s2    (u_adm.rel_grp_match_s2),
+    .rel_que_match_s2    (u_adm.rel_que_match_s2),
+    .rel_same_grp_s2     (u_adm.rel_same_grp_s2),
+    .rel_same_que_s2     (u_adm.rel_same_que_s2),
+    .rel_len_pair_s2     (u_adm.rel_len_pair_s2),
+    .rel_eff_s2          (adm_rel_eff_s2),
+    .rel_gr_s2           (u_adm.rel_gr_s2),
+    .rel_gs_s2           (u_adm.rel_gs_s2),
+    .rel_gh_s2           (u_adm.rel_gh_s2),
+    .rel_qr_s2           (u_adm.rel_qr_s2),
+    .rel_qs_s2           (u_adm.rel_qs_s2)
 );
