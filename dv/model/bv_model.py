@@ -211,7 +211,11 @@ class _Config:
 
 
 class _Statistic:
-    """Event totals of one statistic: all events, events counted for reads, events read."""
+    """Totals of one statistic: all events, events counted for reads, events read.
+
+    A preset enters the totals as counted events, and a read that saturates drops the events past
+    STAT_MAX from them, so the reads of a statistic always add up to its total.
+    """
 
     __slots__ = ("total", "counted", "cleared")
 
@@ -477,8 +481,11 @@ class BvModel:
         unread = statistic.counted[index] - statistic.cleared[index]
         if unread <= 0:
             return 0
+        lost = max(unread - STAT_MAX, 0)
+        statistic.total[index] -= lost
+        statistic.counted[index] -= lost
         statistic.cleared[index] = statistic.counted[index]
-        return min(unread, STAT_MAX)
+        return unread - lost
 
     def _xoff_cycles_through(self, group, cycle):
         done = self._xoff_done[group]
@@ -519,8 +526,31 @@ class BvModel:
         if statistic is None:
             self._xoff_cleared[index] += taken
         else:
-            statistic.cleared[index] += taken
+            # a saturated read takes every unread event and keeps STAT_MAX of them
+            lost = taken - value
+            statistic.total[index] -= lost
+            statistic.counted[index] -= lost
+            statistic.cleared[index] += value
         return True
+
+    def _statistic(self, name, index):
+        if index is None:
+            return self._errors[name], 0
+        if name == "g_xoff_cycles":
+            raise ValueError("G_XOFF_CYCLES is kept as XOFF runs and has no preset")
+        return self._stats[name], self._index(index)
+
+    def preset(self, name, index, value):
+        """Set the unread count of a statistic or error counter, as a deposit into the engine's register does.
+
+        Error counters take index None. Events not yet counted are added on top later, as in the engine.
+        """
+        if not 0 <= value <= STAT_MAX:
+            raise ValueError(f"preset {value:#x} outside the 32-bit range")
+        statistic, slot = self._statistic(name, index)
+        change = value - (statistic.counted[slot] - statistic.cleared[slot])
+        statistic.total[slot] += change
+        statistic.counted[slot] += change
 
     # batch
 
@@ -933,6 +963,17 @@ class BvModel:
         if name == "g_xoff_cycles":
             return self.stat(name, index)
         return self._stats[name].counted[self._index(index)]
+
+    def unread(self, name, index=None):
+        """What a read of a statistic or error counter completing at the next edge returns."""
+        if name == "g_xoff_cycles":
+            group = self._index(index)
+            cycle = self._edge if self._edge is not None else -1
+            count = self._xoff_cycles_through(group, cycle) - self._xoff_cleared[group]
+        else:
+            statistic, slot = self._statistic(name, index)
+            count = statistic.counted[slot] - statistic.cleared[slot]
+        return min(max(count, 0), STAT_MAX)
 
     def irq_status(self):
         return self._irq_status

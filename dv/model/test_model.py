@@ -11,6 +11,7 @@ from .bv_model import (
     BvModel,
     EnqOp,
     RelOp,
+    Verdict,
     lfsr_step,
     threshold,
 )
@@ -1099,6 +1100,54 @@ def test_bus_value_of_read_to_clear():
     bench.settle()
     assert bench.read(regs.REG_MALFORMED_COUNT) == (1, 0)
     assert bench.read(regs.REG_MALFORMED_COUNT) == (0, 0)
+
+
+def test_preset_and_saturation():
+    bench = Bench()
+    bench.configure([(regs.REG_SHARED_POOL_SIZE, 0)])
+    model = bench.model
+    stat_max = (1 << regs.STAT_W) - 1
+    # four malformed requests of one batch carry the counter past the limit
+    model.preset("malformed", None, stat_max - 2)
+    assert model.unread("malformed") == stat_max - 2
+    bench.step(enq=(enq(0), enq(0)), rel=(rel(0), rel(0)))
+    bench.settle()
+    assert model.unread("malformed") == stat_max
+    assert bench.read(regs.REG_MALFORMED_COUNT) == (stat_max, 0)
+    assert bench.read(regs.REG_MALFORMED_COUNT) == (0, 0)
+    bench.step(enq=(enq(0), enq(0)))
+    bench.settle()
+    assert bench.read(regs.REG_MALFORMED_COUNT) == (2, 0)
+    # the reads add up to the total, less the two events the saturated read dropped
+    assert model.errors("malformed") == stat_max + 2
+    # with no shared pool every lossy packet is DROP_THRESH: two below, at and past the limit
+    drops = qstat(0, 0, regs.QSTAT_DROPS)
+    for headroom, value in ((3, stat_max - 1), (2, stat_max), (1, stat_max)):
+        model.preset("q_drops", (0, 0), stat_max - headroom)
+        assert bench.step(enq=(enq(1), enq(1)))[0] == [
+            Verdict(0, 0, THRESH), Verdict(0, 0, THRESH)]
+        bench.settle()
+        assert bench.read(drops) == (value, 0)
+        assert bench.read(drops) == (0, 0)
+    # events still in flight at the preset are counted on top of it
+    bench.step(enq=(enq(1), enq(1)))
+    model.preset("q_drops", (0, 0), 5)
+    bench.settle()
+    assert model.unread("q_drops", (0, 0)) == 7
+    # a bus value of STAT_MAX takes every unread event
+    model.preset("q_drops", (0, 0), stat_max)
+    bench.step(enq=(enq(1), None))
+    bench.settle()
+    assert model.rc_accept(bench.edge, drops, stat_max) is True
+    assert model.unread("q_drops", (0, 0)) == 0
+    bench.step(enq=(enq(1), None))
+    bench.settle()
+    assert model.rc_accept(bench.edge, drops, 2) is False
+    assert model.rc_accept(bench.edge, drops, 1) is True
+    with pytest.raises(ValueError):
+        model.preset("g_xoff_cycles", (0, 0), 1)
+    with pytest.raises(ValueError):
+        model.preset("rel_err", None, stat_max + 1)
 
 
 def test_reset_clears_everything():

@@ -139,10 +139,19 @@ def public_config(module=TOPLEVEL, name="public.vlt"):
     """Signals open to the testbench: those of the top module and the enable of every clock gate.
 
     The enables are read by the enabled-flop monitor of dv/power. A test that
-    reads any other signal below the top must add it here.
+    reads any other signal below the top must add it here. The saturation test
+    deposits into the error counters and the words of a flop bank, and into the
+    history registers of the checkers that watch them, so that the deposit is
+    not taken for a change at a gated edge.
     """
-    return _config_file(name, '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n'
-                        'public_flat_rw -module "bv_clk_gate" -var "en"\n' % module)
+    text = '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' \
+        'public_flat_rw -module "bv_clk_gate" -var "en"\n' % module
+    if module == TOPLEVEL:
+        text += 'public_flat_rw -module "bv_csr_reg" -var "q"\n' \
+            'public_flat_rw -module "bv_ram_1r1w" -var "word_q"\n' \
+            'public_flat_rw -module "bv_pwr_checker" -var "state_prev"\n' \
+            'public_flat_rw -module "bv_stat_checker" -var "word_prev"\n'
+    return _config_file(name, text)
 
 
 def build_args():
