@@ -430,132 +430,157 @@ its run folder (``build/sim/<build>/run/<module>.<test>``), next to
 ``sim.log``. A mismatching live counter read also gives the model's value one
 cycle earlier, to tell a timing offset from a wrong count.
 
-Top-level test plan
--------------------
+Test plan
+---------
 
-Every test has a fixed seed. The random tests use a random configuration that
-obeys the configuration rule, random valid on every request lane and random
-ready on every output.
+The top-level tests are in ``dv/tests`` and the commit-path unit tests in
+``dv/unit/commit``. Every test has a fixed seed. The random tests use a random
+configuration that obeys the configuration rule, random valid on every request
+lane and random ready on every output. A test whose environment or results
+need more room is described in a section of its own below, which also gives
+its results.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
+   * - File
+     - Test
      - Builds
      - What it checks
      - Covers
-   * - ``test_random_lossy``
+   * - ``test_top_random.py``
+     - ``test_random_lossy``
      - default, min, max
      - 8,000 cycles of mixed lossy traffic with backpressure, malformed
        requests and releases answered ``COUNT``, counter sweeps and
        statistic reads under traffic, then every packet released, all
        counters zero and statistic totals
      - random traffic target, DR3
-   * - ``test_random_commits``
+   * - ``test_top_random.py``
+     - ``test_random_commits``
      - default, max
      - 12,000 cycles with lossless groups, PFC and marking enabled, and four
        configuration changes under traffic in the shrink, wait, grow order
      - commits under traffic, DR3
-   * - ``test_reset_under_load``
+   * - ``test_top_random.py``
+     - ``test_reset_under_load``
      - default, min
      - reset in mid-traffic, an APB access held over the reset and all four
        request lanes valid through it, so that they complete in the first
        ready cycle, every packet admitted before the reset released again and
        answered ``COUNT``, conservation after it, then traffic again
      - DR16, reset under load
-   * - ``test_latency``
+   * - ``test_top_latency.py``
+     - ``test_latency``
      - default
      - every output ready, both enqueue lanes valid every cycle. Each verdict
        comes 5 cycles and each response 7 cycles after its request (at most 6
        to the verdict is required), request readies never fall, and two
        enqueues are accepted per cycle. The measured range is printed.
      - DR14
-   * - ``test_directed[both_views]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[both_views]``
      - default
      - reserve and shared charges of a group and a queue with different
        reserves, returns in reverse order in both views, two enqueues of one
        batch, an enqueue and a release of one batch
      - accounting rules, DR1 model check
-   * - ``test_directed[four_operations]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[four_operations]``
      - default
      - two enqueues and two releases of one batch on one group and one queue
      - requests that meet
-   * - ``test_directed[pool_exact]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[pool_exact]``
      - default
      - lane 1 gets only what lane 0 left in the pool, and a release frees
        cells for the next batch only
      - ordering rules 2 and 4
-   * - ``test_directed[threshold_lag]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[threshold_lag]``
      - default
      - thresholds of batch ``n`` leave out batch ``n - 1`` and include batch
        ``n - 2``, and both lanes share one threshold
      - ordering rule 3
-   * - ``test_directed[reasons_and_errors]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[reasons_and_errors]``
      - default, min
      - every verdict reason and release error, the three error counters, queue
        drop and group overflow statistics, ``IRQ_STATUS`` and ``irq``
      - codes and errors
-   * - ``test_directed[commit_same_edge]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[commit_same_edge]``
      - default
      - a commit that completes at an edge where both enqueue lanes are accepted
        applies to both, not to the edge before, and a shadow write alone
        changes nothing
      - corner case of a commit between the lanes, ordering rule 5
-   * - ``test_directed[alpha_lowered]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[alpha_lowered]``
      - default
      - alpha cut below a queue's occupancy drops until the queue drains under
        the new threshold
      - corner case of alpha lowered
-   * - ``test_directed[headroom_release]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[headroom_release]``
      - default
      - a packet across reserve, shared and headroom, released before a later
        packet of its group, returns headroom first
      - corner case of a release partly in headroom
-   * - ``test_directed[reserve_beside_threshold]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[reserve_beside_threshold]``
      - default
      - a queue under its reserve is admitted while its neighbour sits at its
        threshold
      - DR1
-   * - ``test_directed[pool_and_reserve_cut]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[pool_and_reserve_cut]``
      - default
      - shared pool size cut below its use, then group and queue reserves cut
        with cells in them, conservation after each step
      - DR8
-   * - ``test_directed[headroom_beside_lossy]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[headroom_beside_lossy]``
      - default
      - three lossless groups into one queue fill headroom, then a lossy packet
        to another queue is admitted on the free shared pool
      - headroom and shared pools kept apart
-   * - ``test_directed[headroom_limit_lowered]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[headroom_limit_lowered]``
      - default
      - a lossless packet that needs no headroom is admitted although its group
        is over a lowered headroom limit, and one that needs headroom is not
      - headroom check only when ``h > 0``
-   * - ``test_directed[reserve_over_threshold]``
+   * - ``test_top_accounting.py``
+     - ``test_directed[reserve_over_threshold]``
      - default
      - a lossy packet inside its queue reserve is admitted although the queue's
        shared use is over its threshold
      - ``thresh_ok`` when ``e = 0``
-   * - ``test_apb_map``
+   * - ``test_top_apb.py``
+     - ``test_apb_map``
      - default, min
      - reset value of every register, field widths written all ones, every
        byte strobe pattern, ``pslverr`` for unlisted, outside-the-build,
        misaligned and read-only addresses with nothing changed, W1C, read to
        clear, commit with bit 0 clear, shadow read back
      - register map
-   * - ``test_full_rate``
+   * - ``test_top_full_rate.py``
+     - ``test_full_rate``
      - default
      - 200,000 cycles with two enqueues and two releases accepted in every
        cycle and requests colliding on one group and queue, described under
        Full-rate test
      - DR14, requests that meet
-   * - ``test_enabled_fraction``, ``test_cg_force``
+   * - ``test_top_power.py``
+     - ``test_enabled_fraction``, ``test_cg_force``
      - default, min, max
      - enabled-flop fraction of the whole block at 10% offered load, and the
        same outputs with ``CG_FORCE`` set, described in the clock gating
        document under Measurement
      - clock gating
-   * - ``test_cg_toggle``
+   * - ``test_top_cg_toggle.py``
+     - ``test_cg_toggle``
      - default (two seeds), min
      - random traffic on all four request lanes for 24,000 cycles (40,000 on
        the all-minimum build), with random ready on every output, MAC stalls
@@ -574,7 +599,8 @@ ready on every output.
        and a change at an edge where an XOFF state changes.
        ``BV_CG_TOGGLE_CYCLES`` overrides the length of the run.
      - clock gating, ``CG_FORCE`` changed under traffic
-   * - ``test_stat_flush``
+   * - ``test_top_stat_flush.py``
+     - ``test_stat_flush``
      - min, default
      - one statistic or error counter (overflow, marks, drops of the three
        reasons on one queue, errors on all four lanes) is read over APB at
@@ -584,7 +610,8 @@ ready on every output.
        model's unread count in some cycle of the access, and ``irq`` is
        compared in every cycle while ``IRQ_STATUS`` is cleared at random.
      - statistics flush and read, the forward of a written bank word
-   * - ``test_config_traffic``
+   * - ``test_top_config_traffic.py``
+     - ``test_config_traffic``
      - min, default, max
      - commits queued back to back under full traffic on all four lanes, with
        backpressure phases and PFC streams held or stalled. Pools, reserves,
@@ -593,13 +620,15 @@ ready on every output.
        changed, and commits land on XOFF changes. Every counter reads zero
        after the drain.
      - configuration changes under traffic
-   * - ``test_ecn_extremes``, ``test_ecn_unsorted``
+   * - ``test_top_ecn_extremes.py``
+     - ``test_ecn_extremes``, ``test_ecn_unsorted``
      - min, default, max
      - every curve, slope, EWMA weight and enable field at its extremes, with
        the probability at, one below and one above the lane's LFSR word, and
        knees in any order. Every mark is compared with the model.
      - marking curve boundaries
-   * - ``test_over_release``
+   * - ``test_top_over_release.py``
+     - ``test_over_release``
      - min, default
      - releases at, below and above the charged count, alone, paired in one
        batch and beside an enqueue of the same batch, under full traffic with
@@ -607,13 +636,15 @@ ready on every output.
        is answered ``COUNT`` and changes nothing. Verdicts and responses of an
        empty, ready output lane come at exactly 5 and 7 cycles.
      - release rejected whole
-   * - ``test_live_timing``
+   * - ``test_top_live_timing.py``
+     - ``test_live_timing``
      - min
      - every live counter read with its setup edge 0 to 8 edges after the
        request that changes it, against the model's value in the cycles of
        the access
      - live counter timing
-   * - ``test_apb_protocol``
+   * - ``test_top_apb_protocol.py``
+     - ``test_apb_protocol``
      - default, min, max
      - an APB4 master with 0 to 5 idle cycles before each setup phase, psel
        held high between back-to-back transfers and random values on every
@@ -626,7 +657,8 @@ ready on every output.
        states. ``pslverr``, read data and statistics totals are compared with
        the model, ``IRQ_STATUS`` reads and ``irq`` in every cycle exactly.
      - APB4 protocol, register decode
-   * - ``test_irq_sources``
+   * - ``test_top_apb_protocol.py``
+     - ``test_irq_sources``
      - min, default
      - each of the three interrupt sources raised by its own request, with a
        W1C write of its bit set up 0 to 8 edges after the request so that
@@ -639,7 +671,8 @@ ready on every output.
        ``irq`` is compared with the model in every cycle, and the run needs at
        least 3 W1C writes that meet their event per source.
      - interrupts, W1C race
-   * - ``test_reset_phases``
+   * - ``test_top_reset_phases.py``
+     - ``test_reset_phases``
      - min, max
      - reset asserted for 1, 2 and 5 cycles in full traffic, in XOFF, at each
        of 5 edges around a ``COMMIT`` and a statistics read held by the
@@ -652,7 +685,8 @@ ready on every output.
        and requests in the first ready cycles, and all counters empty after
        traffic again.
      - reset in mid-operation, readiness time
-   * - ``test_pfc_ports``
+   * - ``test_top_pfc_ports.py``
+     - ``test_pfc_ports``
      - max, min
      - eight rounds of fill, hold and drain on the lossless groups of all 8
        ports, with one refresh interval on the refreshing ports. The PFC
@@ -667,7 +701,8 @@ ready on every output.
        back to back during the fill and hold, and ``IRQ_STATUS`` and
        ``IRQ_ENABLE`` are written every 10 to 80 cycles.
      - PFC on the all-maximum build
-   * - ``test_dt_alpha``
+   * - ``test_top_dt_alpha.py``
+     - ``test_dt_alpha``
      - min, default
      - lossy traffic at full enqueue rate with queue alphas 0 to 7 in four
        sets, with both lanes on one group, on two groups of one port and on
@@ -678,6 +713,166 @@ ready on every output.
        pool check. The run needs
        an admit and a ``DROP_THRESH`` at every alpha and a ``DROP_POOL``.
      - dynamic threshold, every alpha
+   * - ``test_top_pfc.py``
+     - ``test_incast``
+     - default
+     - 20,000 cycles of the incast described under Incast. No lossless frame is dropped, every
+       crossing is presented within 4 cycles of its update landing, at least
+       10 crossings occur and a maximum-frame stall is seen. Counters are
+       empty after the drain, and statistic reads add up to the model's
+       totals with PFC disabled.
+     - lossless incast target, DR10, DR13
+   * - ``test_top_pfc.py``
+     - ``test_directed[refresh_while_stalled]``
+     - default
+     - a refresh timer expires while the stream is held low. The request
+       rises ``PFC_REFRESH`` cycles after the take and holds its payload
+       through the stall, is taken at the first ready edge, and the timer
+       reloads from that take.
+     - corner case of a refresh under a stall
+   * - ``test_top_pfc.py``
+     - ``test_directed[change_during_stall]``
+     - default
+     - XOFF then XON, and XON then XOFF, under a stalled stream. The payload
+       changes while valid stays high, and one take delivers only the newer
+       state.
+     - newer state replaces an older one, DR10
+   * - ``test_top_pfc.py``
+     - ``test_directed[commit_lossy]``
+     - default
+     - a commit that makes a group in XOFF lossy. Exactly one XON is taken,
+       at the second edge after the commit, and no refresh follows.
+     - DR9
+   * - ``test_top_pfc.py``
+     - ``test_directed[pfc_disabled]``
+     - default
+     - the same with ``PFC_CTRL.ENABLE`` cleared
+     - DR9
+   * - ``test_top_pfc.py``
+     - ``test_directed[empty_group]``
+     - default
+     - with the whole pool taken by a lossy group, an empty lossless group
+       with a threshold of 0 is not in XOFF. A group with 2 shared cells and
+       an XON level of 0 stays in XOFF, and leaves it with one XON once
+       empty, although its threshold is below its ``XON_OFFSET``.
+     - DR2
+   * - ``test_top_pfc.py``
+     - ``test_directed[reset_in_xoff]``
+     - default
+     - reset while a group is in XOFF with a refresh pending on a held
+       stream. An APB access and two enqueues held over the reset complete in
+       the first ready cycle, no PFC request follows the reset, and the group
+       crosses again once configured.
+     - reset in mid-operation
+   * - ``test_top_ecn.py``
+     - ``test_marking[instantaneous-701-<depth>]``,
+       ``test_marking[ewma-702-<depth>]``
+     - default
+     - mark fraction at 9 depths along one four-segment curve, one test per
+       depth and mode, over 100,000 releases per depth, within 1 percentage point of the curve, checked
+       with NumPy. Every mark is compared with the model. The queue is held
+       at each depth with two enqueues and two releases of one cell in every
+       batch, and in EWMA mode (weight 3) the average settles before the
+       count starts.
+     - marking accuracy target, DR5
+   * - ``test_top_ecn.py``
+     - ``test_directed[kmin_equals_kmax]``
+     - default
+     - ``K0`` to ``K4`` equal, releases at depths 42 down to 38 mark exactly
+       at and above the step
+     - corner case of Kmin equal to Kmax
+   * - ``test_top_ecn.py``
+     - ``test_directed[pmax_full]``
+     - default
+     - a segment that starts at ``0xFFFF`` and one that saturates to it mark
+       every one of 4,000 releases each
+     - corner case of Pmax at 100%
+   * - ``test_top_ecn.py``
+     - ``test_directed[never_marked]``
+     - default
+     - non-ECT releases, releases of an ECN-disabled queue and releases
+       answered with an error are never marked, mixed with compared releases
+       so that a lane that steps when it must hold still is caught
+     - marking rules, LFSR lanes
+   * - ``test_top_ecn.py``
+     - ``test_directed[ewma_converges]``
+     - default
+     - a queue held at 100 cells from an average of 0. Every read of
+       ``QCNT_EWMA`` lies on the path of the update formula, and the average
+       settles at its fixed point.
+     - DR5
+   * - ``test_top_ecn.py``
+     - ``test_directed[two_in_one_batch]``
+     - default
+     - two releases of one queue in one batch both mark at the start depth
+       of a step, and in EWMA mode the average takes one update
+     - DR7, requests that meet
+   * - ``test_top_ecn.py``
+     - ``test_directed[back_to_back_ewma]``
+     - default
+     - releases of one queue in three consecutive batches at weight 0 see
+       the averages 21, 20 and 19 against a step at 20 and mark 1, 1 and 0
+     - DR4
+   * - ``test_top_ecn.py``
+     - ``test_directed[weight_change]``
+     - default
+     - weights 7, 10, 0, 15 and 2 committed while a queue is held at a
+       settled depth leave ``QCNT_EWMA`` unchanged
+     - EWMA weight change
+   * - ``test_top_mark_boundary.py``
+     - ``test_mark_boundary``
+     - default, min
+     - ``P0`` of a flat curve set to the word the lane compares next, one
+       below it and one above it, three times on each release lane. The
+       release marks exactly when the word is at most ``p``.
+     - marking rule at equality, LFSR lanes
+   * - ``test_top_stat.py``
+     - ``test_statistics``
+     - default, min
+     - 12,000 cycles of every request lane valid and every output ready with
+       a configuration in which most operations count (drops of all three
+       kinds, marks at probability ``0xFFFF``, headroom overflows, malformed
+       requests, releases answered ``COUNT``, groups in XOFF). Statistics are
+       read back to back under traffic, and every kind is read at an edge
+       where one of its events lands. The reads of every statistic and error
+       counter add up to the model's total.
+     - clear-on-read, DR6
+   * - ``test_top_cover.py``
+     - ``test_directed[commits_two_apart]``
+     - default
+     - random traffic with marking, then four rounds of rotated curves and a
+       new EWMA weight, each committed by two ``COMMIT`` writes with no idle
+       cycle between them. The two commits must complete two edges apart.
+     - ``c_commit_two_apart``
+   * - ``test_top_saturation.py``
+     - ``test_saturation[errors-<build>-<seed>]``,
+       ``test_saturation[statistics-<build>-<seed>]``
+     - min, default
+     - ``HDRM_OVF_COUNT``, ``REL_ERR_COUNT`` and ``MALFORMED_COUNT``, then a
+       queue drop and a group headroom overflow statistic. Each is set by a
+       deposit a few counts below ``0xFFFFFFFF`` with the engine idle, which
+       the model takes over, and events are then driven at the highest rate
+       to stay below, reach and pass the limit, and once for several flushes
+       of the statistics accumulator. Every read must equal the model's value
+       and hold ``0xFFFFFFFF`` once the limit is passed, and after the read
+       clears it the counter counts from zero again.
+     - saturation of the error counters and statistics
+   * - ``test_regs_header.py``
+     - ``test_header_is_current``, ``test_first_line_names_the_generator``,
+       ``test_header_compiles_and_matches``
+     - none
+     - the committed ``include/bv_regs.h`` equals what
+       ``scripts/gen_regs_h.py`` writes and names it in its first line.
+       Compiled with gcc, its macros give the values of ``bv_defs.vh``, the
+       addresses of the register tables of the interface specification and
+       the fields of ``BUILD``.
+     - register header
+   * - ``test_commit.py``
+     - ``test_commit[<build>-<test>]``
+     - default, min, max
+     - ``full_rate``, ``mixed_lanes`` and ``reset_under_traffic`` on the
+       commit path alone, described under Commit-path unit testbench
+     - commit path, ordering rules, requests that meet
 
 Lossless, marking and statistics tests
 --------------------------------------
@@ -781,124 +976,6 @@ where the crossing update lands. The latency runs from that edge to the first
 cycle in which the port presents the priority with nonzero quanta. The XOFF
 state derived this way is also compared with the model in every cycle.
 
-Test plan
-~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Builds
-     - What it checks
-     - Covers
-   * - ``test_incast``
-     - default
-     - 20,000 cycles of the incast above. No lossless frame is dropped, every
-       crossing is presented within 4 cycles of its update landing, at least
-       10 crossings occur and a maximum-frame stall is seen. Counters are
-       empty after the drain, and statistic reads add up to the model's
-       totals with PFC disabled.
-     - lossless incast target, DR10, DR13
-   * - ``test_directed[refresh_while_stalled]``
-     - default
-     - a refresh timer expires while the stream is held low. The request
-       rises ``PFC_REFRESH`` cycles after the take and holds its payload
-       through the stall, is taken at the first ready edge, and the timer
-       reloads from that take.
-     - corner case of a refresh under a stall
-   * - ``test_directed[change_during_stall]``
-     - default
-     - XOFF then XON, and XON then XOFF, under a stalled stream. The payload
-       changes while valid stays high, and one take delivers only the newer
-       state.
-     - newer state replaces an older one, DR10
-   * - ``test_directed[commit_lossy]``
-     - default
-     - a commit that makes a group in XOFF lossy. Exactly one XON is taken,
-       at the second edge after the commit, and no refresh follows.
-     - DR9
-   * - ``test_directed[pfc_disabled]``
-     - default
-     - the same with ``PFC_CTRL.ENABLE`` cleared
-     - DR9
-   * - ``test_directed[empty_group]``
-     - default
-     - with the whole pool taken by a lossy group, an empty lossless group
-       with a threshold of 0 is not in XOFF. A group with 2 shared cells and
-       an XON level of 0 stays in XOFF, and leaves it with one XON once
-       empty, although its threshold is below its ``XON_OFFSET``.
-     - DR2
-   * - ``test_directed[reset_in_xoff]``
-     - default
-     - reset while a group is in XOFF with a refresh pending on a held
-       stream. An APB access and two enqueues held over the reset complete in
-       the first ready cycle, no PFC request follows the reset, and the group
-       crosses again once configured.
-     - reset in mid-operation
-   * - ``test_marking[instantaneous-701-<depth>]``,
-       ``test_marking[ewma-702-<depth>]``
-     - default
-     - mark fraction at 9 depths along one four-segment curve, one test per
-       depth and mode, over 100,000 releases per depth, within 1 percentage point of the curve, checked
-       with NumPy. Every mark is compared with the model. The queue is held
-       at each depth with two enqueues and two releases of one cell in every
-       batch, and in EWMA mode (weight 3) the average settles before the
-       count starts.
-     - marking accuracy target, DR5
-   * - ``test_directed[kmin_equals_kmax]``
-     - default
-     - ``K0`` to ``K4`` equal, releases at depths 42 down to 38 mark exactly
-       at and above the step
-     - corner case of Kmin equal to Kmax
-   * - ``test_directed[pmax_full]``
-     - default
-     - a segment that starts at ``0xFFFF`` and one that saturates to it mark
-       every one of 4,000 releases each
-     - corner case of Pmax at 100%
-   * - ``test_directed[never_marked]``
-     - default
-     - non-ECT releases, releases of an ECN-disabled queue and releases
-       answered with an error are never marked, mixed with compared releases
-       so that a lane that steps when it must hold still is caught
-     - marking rules, LFSR lanes
-   * - ``test_directed[ewma_converges]``
-     - default
-     - a queue held at 100 cells from an average of 0. Every read of
-       ``QCNT_EWMA`` lies on the path of the update formula, and the average
-       settles at its fixed point.
-     - DR5
-   * - ``test_directed[two_in_one_batch]``
-     - default
-     - two releases of one queue in one batch both mark at the start depth
-       of a step, and in EWMA mode the average takes one update
-     - DR7, requests that meet
-   * - ``test_directed[back_to_back_ewma]``
-     - default
-     - releases of one queue in three consecutive batches at weight 0 see
-       the averages 21, 20 and 19 against a step at 20 and mark 1, 1 and 0
-     - DR4
-   * - ``test_directed[weight_change]``
-     - default
-     - weights 7, 10, 0, 15 and 2 committed while a queue is held at a
-       settled depth leave ``QCNT_EWMA`` unchanged
-     - EWMA weight change
-   * - ``test_mark_boundary``
-     - default, min
-     - ``P0`` of a flat curve set to the word the lane compares next, one
-       below it and one above it, three times on each release lane. The
-       release marks exactly when the word is at most ``p``.
-     - marking rule at equality, LFSR lanes
-   * - ``test_statistics``
-     - default, min
-     - 12,000 cycles of every request lane valid and every output ready with
-       a configuration in which most operations count (drops of all three
-       kinds, marks at probability ``0xFFFF``, headroom overflows, malformed
-       requests, releases answered ``COUNT``, groups in XOFF). Statistics are
-       read back to back under traffic, and every kind is read at an edge
-       where one of its events lands. The reads of every statistic and error
-       counter add up to the model's total.
-     - clear-on-read, DR6
-
 Results
 ~~~~~~~
 
@@ -979,9 +1056,9 @@ The figures below come from the default build unless noted.
      - 0.9690
 
 The largest error is 0.10 percentage points in either mode. Each sweep takes
-about 450,000 cycles with both release lanes busy in every cycle, and the two
-ran in 212 s (instantaneous) and 229 s (EWMA) as parallel pytest workers.
-Every other test of the three files finishes within 20 s.
+about 450,000 cycles with both release lanes busy in every cycle, and its run
+time is given under Running. Every other test of the three files finishes
+within 20 s.
 
 .. list-table:: Statistics under full event rate, 12,000 cycles
    :header-rows: 1
@@ -998,11 +1075,6 @@ Every other test of the three files finishes within 20 s.
      - 3.08
      - 8,358
      - 3,593
-
-Saturation at ``0xFFFFFFFF`` is not tested. A statistic counts at most two
-events per cycle and ``MALFORMED_COUNT`` at most four, so the first saturation
-needs about 10^9 cycles, which is days of simulation at about 2,000 cycles per
-second.
 
 Full-rate test
 --------------
@@ -1902,11 +1974,11 @@ reason, and it names line numbers, so it must move with the code.
 Cover points
 ~~~~~~~~~~~~
 
-A checker bound inside a generate loop or to several instances with equal
-parameters has one point per cover property, and every specialization and
-build has its own. A cover point is hit when any of its points was hit. ``bv_top_cover`` and
-``bv_curve_cover`` (``dv/sva/bv_cover.sv``) hold the cover points of the test
-plans, and the unit checkers hold their own.
+``bv_top_cover`` and ``bv_curve_cover`` (``dv/sva/bv_cover.sv``) hold the
+cover points of the test plan, and the unit checkers hold their own. A checker
+bound inside a generate loop or to several instances with equal parameters
+has one point per cover property, and every specialization and build has its
+own. A cover point is hit when any of its points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -2039,27 +2111,6 @@ plans, and the unit checkers hold their own.
      - ``bv_stat_checker``
      - an APB statistic read follows a flush of the bank by one cycle
 
-Tests for cover points
-~~~~~~~~~~~~~~~~~~~~~~
-
-``dv/tests/test_top_cover.py`` holds directed tests for cover points that no
-other test reaches. Every value is checked by the scoreboard against the
-reference model, as in the other top-level tests.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Builds
-     - What it checks
-     - Covers
-   * - ``test_directed[commits_two_apart]``
-     - default
-     - random traffic with marking, then four rounds of rotated curves and a
-       new EWMA weight, each committed by two ``COMMIT`` writes with no idle
-       cycle between them. The two commits must complete two edges apart.
-     - ``c_commit_two_apart``
-
 Results
 ~~~~~~~
 
@@ -2120,9 +2171,3 @@ in.
    * - saturation of the statistics write-back in ``bv_stat``
      - 1
      - 2^32 events at up to two per cycle, about 2 x 10^9 cycles
-
-The forward of a written bank word in ``bv_stat`` (``if (fwd_next)``), taken
-when a bank operation reads the entry that the operation of the cycle before
-writes back, is reached by ``test_stat_flush``, which reads a statistic at
-every offset from its flush under full traffic.
-
