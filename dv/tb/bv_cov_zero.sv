@@ -30,8 +30,8 @@ module bv_cov_zero (
     end
   end
 
-  // proof of the zeroing for make coverage: the first must read 0 and the
-  // second more than 0 in every data file
+  // make coverage needs 0 of the first and more than 0 of the second in every
+  // data file
   c_count_before_release :
   cover property (@(negedge rst_n) !reset_released);
 
