@@ -63,6 +63,12 @@ a reserve or a limit below its use is covered.
      - bv_commit
      - nothing beyond reset. The checks of bv_adm_enq and bv_adm_rls and the
        slot totals of bv_acct are cut and left free.
+   * - ``bv_commit_enq_formal``
+     - bv_commit
+     - in ``window`` nothing beyond reset. The other tasks assume the proven
+       contracts of bv_adm_enq, the operand rooms and the slot totals, the
+       window of ``window`` and the counter bound of the cycle before (see
+       Enqueue guarantee)
 
 The configuration rule is stated on the counts the harness can see. In every
 cycle, the sum over the groups of ``max(reserve, GR)``, plus
@@ -370,8 +376,9 @@ and its reserve, shared and headroom parts add up to its length and so do its
 queue parts, summed at 8 bits so that the sum cannot wrap. ``bv_acct_update``
 assumes the charge half: the charges of the batch in S3 leave ``GR``, ``GH``,
 ``QR``, ``US`` and ``UH`` at or below the larger of their count and the limit
-the batch read three cycles before. Enqueue decision below proves the split
-half and the part of the charge half that holds at the cut. The guarantee is
+the batch read three cycles before. Enqueue decision below proves the
+guarantee at the cut, and Enqueue guarantee shows both halves at bv_commit in
+the form assumed here. The guarantee is
 also checked in simulation by ``a_formal_enqueue_split`` and
 ``a_formal_enqueue_fits`` and by the model comparison.
 
@@ -399,10 +406,12 @@ also checked in simulation by ``a_formal_enqueue_split`` and
      - ``bv_acct_update.next``
    * - enqueue guarantee, split half
      - ``bv_commit_acct``
-     - not proven
+     - ``bv_commit_enq.split``, from ``bv_adm_enq`` and ``bv_commit_enq.window``
    * - enqueue guarantee, charge half
      - ``bv_acct_update``
-     - not proven
+     - ``bv_commit_enq.pools``, ``.gr``, ``.gh`` and ``.qr``, from
+       ``bv_adm_enq``, ``bv_adm_rooms``, ``bv_commit_enq.window`` and
+       ``.carried`` and the counter bound of the cycles before
    * - configuration rule, ingress half
      - ``bv_acct_update``
      - an assumption on the environment
@@ -520,7 +529,7 @@ the task that covers it. A window narrowed to -127 fails ``bv_adm_enq_window``
 in the same way.
 
 The ``split`` term is the split half of the guarantee that ``bv_commit_acct``
-assumes, at the same signals, so that half is proven. The charge half
+assumes, at the same signals. The charge half
 cannot be proven at the cut in the form assumed there, because it compares the
 batch in S3 with the counters of bv_acct. What holds at the cut is the
 ``fits`` term. It gives the assumed form when the forwarded room of every live
@@ -637,13 +646,80 @@ assumes. A room equal to the exact difference admits a charge only up to the
 limit. A room saturated below -128 is negative, so it admits nothing, and one
 saturated above 256 is below the exact difference and larger than any batch
 can charge. Two lanes of one group or queue that are checked together against
-the room of lane 0 are checked against the room of lane 1 as well. One
-condition is left. The assumed form takes the count from the counter registers
-in S3, which equal the unwrapped counts of this proof only while no counter
-wraps. That is part of the bounds ``bv_commit_acct`` asserts, which are not
-proven. Inside that induction it concerns the counters up to the cycle the
-guarantee is assumed for, which the induction hypothesis already covers. The threshold rooms (``TG - GS`` and ``TQ - QS``) and
-the rooms of the release lanes are not covered.
+the room of lane 0 are checked against the room of lane 1 as well. The
+assumed form takes the count from the counter registers in S3, which equal the
+unwrapped counts of this proof only while no counter wraps, and Enqueue
+guarantee closes that step. The threshold rooms (``TG - GS`` and ``TQ - QS``)
+and the rooms of the release lanes are not covered.
+
+Enqueue guarantee
+~~~~~~~~~~~~~~~~~
+
+``bv_commit_enq`` shows both halves of the enqueue guarantee at bv_commit, at
+the signals where ``bv_commit_acct`` and ``bv_acct_update`` assume them, from
+the proven contracts of ``bv_adm_enq`` and ``bv_adm_rooms``. The harness
+``formal/bv_commit_enq_formal.sv`` elaborates bv_commit with every request and
+configuration input free and reset in the first cycle only. The outputs of
+bv_adm_enq and bv_adm_rls and the slot totals of bv_acct are cut right after
+elaboration, as in ``bv_commit_acct``, and the outputs of bv_adm_rls stay free.
+The charge half is written once, in ``formal/bv_commit_enq_charge.sv``, in the
+same form as the assumption of ``bv_acct_update_formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+   * - ``window``
+     - bv_adm_enq is given operands inside the window of its contract in every
+       cycle after reset. The outputs of bv_adm_enq are left free and no
+       contract is assumed, as in ``bv_adm_enq_window``, which proves the same
+       of bv_adm alone.
+   * - ``split``
+     - The split half, with the contract of bv_adm_enq assumed inside the
+       window.
+   * - ``carried``
+     - The pool use that the statement of ``bv_adm_rooms`` carries from the S1
+       cycle of a batch equals the pool counter, so it has not wrapped.
+   * - ``pools``, ``gr``, ``gh``, ``qr``
+     - The charge half for ``US`` and ``UH`` together, and for ``GR``, ``GH``
+       and ``QR``.
+
+The charge tasks assume the whole contract of bv_adm_enq inside the window,
+the statement of ``bv_adm_rooms``, the contract of the slot totals and the
+property of ``carried``. The statement of bv_adm_rooms is formed from limits
+and counts that the harness keeps with the same registers as
+``formal/bv_adm_rooms_formal.sv``. It is proven there with the checks of
+bv_adm_enq and bv_adm_rls and the slot totals free, so it also holds where
+they are constrained. bv_adm_rooms and bv_adm_enq assume nothing of bv_commit
+beyond reset and the window, so their results hold in it.
+
+The charge half of the batch in S3 in cycle t is shown from cycle t - 1, when
+the batch was decided in S2. Its charges fit the forwarded rooms (the ``fits``
+term), each room equals the limit the batch read less the count it meets in S3
+taken without wrapping, and the S3 registers and counters of bv_commit carry
+both into cycle t. The count taken without wrapping equals the counter of
+cycle t when no counter wrapped under the batch in S3 of cycle t - 1 and, for
+the pools, of cycle t - 2, which ``carried`` covers. That is the counter bound
+(``next_within``) that ``bv_acct_update.next`` proves. The harness registers
+the bound and assumes it one cycle late, so no task assumes a fact of the
+cycle it proves.
+
+The argument is an induction over the cycles. The charge half of cycle t
+rests on the bounds of the cycles before t, and the bound of cycle t rests on
+the batch contract, the charge half and the configuration rule of cycle t and
+the cycles before. Both hold in the reset cycle, where the batch in S3 is
+empty, so both hold in every cycle up to the first in which the batch contract
+or the rule fails. The batch contract is proven by ``bv_commit_acct`` except
+its returns term, which is the gap left (see Known issues).
+
+Every task is 1-inductive, except ``window``, which is 2-inductive. A single
+task over all five counter kinds was stopped after 7 minutes of wall time at a
+load average near 50. Two faults were run once, outside ``make formal``.
+Without the assumed bound, the induction step of ``gr`` fails. With the ``GR``
+part of each enqueue lane's S3 register loaded from its ``GH`` part, in a copy
+of the RTL under ``build/``, ``gr`` run as a bounded check from reset fails at
+step 4.
 
 Request lanes
 ~~~~~~~~~~~~~
