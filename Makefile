@@ -59,7 +59,7 @@ gls:
 	dv/gls/run.py
 
 # the all-minimum build is past 40,000 cells, so each unit is laid out alone
-PNR_UNITS := adm acct csr pfc ecn stat pwr
+PNR_UNITS := adm acct lanes csr pfc ecn stat pwr
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 

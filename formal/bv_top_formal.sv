@@ -279,7 +279,7 @@ module bv_top_formal (
 
       for (slot = 0; slot < 5; slot = slot + 1) begin : g_slot
         assign store_tag[TAG_W*slot+:TAG_W] =
-            u_top.g_enq[lane].u_vrd_fifo.store_flat[VRD_W*slot+VRD_W-1-:TAG_W];
+            u_top.u_lanes.g_enq[lane].u_lane.u_fifo.store_flat[VRD_W*slot+VRD_W-1-:TAG_W];
       end
 
       if (CHECKED[lane]) begin : g_check
@@ -307,21 +307,21 @@ module bv_top_formal (
               u_top.u_commit.u_adm.adm_vrd_valid_s3[lane],
               u_top.u_commit.u_adm.u_operands.enq_valid_s2[lane],
               u_top.u_commit.u_adm.u_operands.enq_valid_s1[lane],
-              u_top.g_enq[lane].valid_s0
+              u_top.u_lanes.g_enq[lane].u_lane.valid_s0
             }),
             .stage_tag({
               u_top.u_commit.u_adm.enq_tag_s3[TAG_W*lane+:TAG_W],
               u_top.u_commit.u_adm.u_operands.enq_tag_s2[TAG_W*lane+:TAG_W],
               u_top.u_commit.u_adm.u_operands.enq_tag_s1[TAG_W*lane+:TAG_W],
-              u_top.g_enq[lane].tag_s0
+              u_top.u_lanes.g_enq[lane].u_lane.data_s0[TAG_W-1:0]
             }),
-            .head_valid(u_top.g_enq[lane].u_vrd_fifo.head_valid),
-            .head_tag(u_top.g_enq[lane].u_vrd_fifo.head_data[VRD_W-1-:TAG_W]),
+            .head_valid(u_top.u_lanes.g_enq[lane].u_lane.u_fifo.head_valid),
+            .head_tag(u_top.u_lanes.g_enq[lane].u_lane.u_fifo.head_data[VRD_W-1-:TAG_W]),
             .store_tag(store_tag),
-            .rd_ptr(u_top.g_enq[lane].u_vrd_fifo.rd_ptr),
-            .wr_ptr(u_top.g_enq[lane].u_vrd_fifo.wr_ptr),
-            .store_count(u_top.g_enq[lane].u_vrd_fifo.store_count),
-            .credits_used(u_top.g_enq[lane].u_credit.used)
+            .rd_ptr(u_top.u_lanes.g_enq[lane].u_lane.u_fifo.rd_ptr),
+            .wr_ptr(u_top.u_lanes.g_enq[lane].u_lane.u_fifo.wr_ptr),
+            .store_count(u_top.u_lanes.g_enq[lane].u_lane.u_fifo.store_count),
+            .credits_used(u_top.u_lanes.g_enq[lane].u_lane.u_credit.used)
         );
       end
     end
@@ -331,7 +331,7 @@ module bv_top_formal (
 
       for (slot = 0; slot < 7; slot = slot + 1) begin : g_slot
         assign store_tag[TAG_W*slot+:TAG_W] =
-            u_top.g_rel[lane].u_rsp_fifo.store_flat[RSP_W*slot+RSP_W-1-:TAG_W];
+            u_top.u_lanes.g_rel[lane].u_lane.u_fifo.store_flat[RSP_W*slot+RSP_W-1-:TAG_W];
       end
 
       if (CHECKED[2+lane]) begin : g_check
@@ -361,7 +361,7 @@ module bv_top_formal (
               u_top.u_commit.u_adm.adm_rel_valid_s3[lane],
               u_top.u_commit.u_adm.u_operands.rel_valid_s2[lane],
               u_top.u_commit.u_adm.u_operands.rel_valid_s1[lane],
-              u_top.g_rel[lane].valid_s0
+              u_top.u_lanes.g_rel[lane].u_lane.valid_s0
             }),
             .stage_tag({
               u_top.u_ecn.g_lane[lane].tag_s5,
@@ -369,15 +369,15 @@ module bv_top_formal (
               u_top.u_commit.u_adm.rel_tag_s3[TAG_W*lane+:TAG_W],
               u_top.u_commit.u_adm.u_operands.rel_tag_s2[TAG_W*lane+:TAG_W],
               u_top.u_commit.u_adm.u_operands.rel_tag_s1[TAG_W*lane+:TAG_W],
-              u_top.g_rel[lane].tag_s0
+              u_top.u_lanes.g_rel[lane].u_lane.data_s0[TAG_W-1:0]
             }),
-            .head_valid(u_top.g_rel[lane].u_rsp_fifo.head_valid),
-            .head_tag(u_top.g_rel[lane].u_rsp_fifo.head_data[RSP_W-1-:TAG_W]),
+            .head_valid(u_top.u_lanes.g_rel[lane].u_lane.u_fifo.head_valid),
+            .head_tag(u_top.u_lanes.g_rel[lane].u_lane.u_fifo.head_data[RSP_W-1-:TAG_W]),
             .store_tag(store_tag),
-            .rd_ptr(u_top.g_rel[lane].u_rsp_fifo.rd_ptr),
-            .wr_ptr(u_top.g_rel[lane].u_rsp_fifo.wr_ptr),
-            .store_count(u_top.g_rel[lane].u_rsp_fifo.store_count),
-            .credits_used(u_top.g_rel[lane].u_credit.used)
+            .rd_ptr(u_top.u_lanes.g_rel[lane].u_lane.u_fifo.rd_ptr),
+            .wr_ptr(u_top.u_lanes.g_rel[lane].u_lane.u_fifo.wr_ptr),
+            .store_count(u_top.u_lanes.g_rel[lane].u_lane.u_fifo.store_count),
+            .credits_used(u_top.u_lanes.g_rel[lane].u_lane.u_credit.used)
         );
       end
     end

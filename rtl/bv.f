@@ -26,4 +26,6 @@ rtl/bv_ecn_curve.v
 rtl/bv_ecn.v
 rtl/bv_stat.v
 rtl/bv_pwr.v
+rtl/bv_lane.v
+rtl/bv_lanes.v
 rtl/bv_top.v

@@ -82,13 +82,7 @@ module bv_top (
   localparam NUM_LANES = 2;
   localparam STRB_W = APB_DATA_W / 8;
 
-  // edges from accept to the output fifo write
-  localparam VRD_LATENCY = 4;
-  localparam RSP_LATENCY = 6;
-
-  // pipeline, head entry and one spare credit keep a lane ready at full rate
-  localparam VRD_FIFO_DEPTH = VRD_LATENCY + 2;
-  localparam RSP_FIFO_DEPTH = RSP_LATENCY + 2;
+  // verdict and response words as the lanes give them
   localparam VRD_W = TAG_W + 1 + REASON_W;
   localparam RSP_W = TAG_W + 1 + RERR_W;
 
@@ -210,22 +204,22 @@ module bv_top (
   assign vrd_ready = {vrd1_ready, vrd0_ready};
   assign rsp_ready = {rsp1_ready, rsp0_ready};
 
-  // stage 0 towards bv_commit
-  wire [NUM_LANES-1:0] top_enq_valid_s0;
-  wire [NUM_LANES*PORT_W-1:0] top_enq_in_port_s0;
-  wire [NUM_LANES*PRIO_W-1:0] top_enq_prio_s0;
-  wire [NUM_LANES*PORT_W-1:0] top_enq_out_port_s0;
-  wire [NUM_LANES*PRIO_W-1:0] top_enq_queue_s0;
-  wire [NUM_LANES*LEN_W-1:0] top_enq_len_s0;
-  wire [NUM_LANES*TAG_W-1:0] top_enq_tag_s0;
-  wire [NUM_LANES-1:0] top_rel_valid_s0;
-  wire [NUM_LANES*PORT_W-1:0] top_rel_in_port_s0;
-  wire [NUM_LANES*PRIO_W-1:0] top_rel_prio_s0;
-  wire [NUM_LANES*PORT_W-1:0] top_rel_out_port_s0;
-  wire [NUM_LANES*PRIO_W-1:0] top_rel_queue_s0;
-  wire [NUM_LANES*LEN_W-1:0] top_rel_len_s0;
-  wire [NUM_LANES-1:0] top_rel_ect_s0;
-  wire [NUM_LANES*TAG_W-1:0] top_rel_tag_s0;
+  // stage 0 of the request lanes
+  wire [NUM_LANES-1:0] lanes_enq_valid_s0;
+  wire [NUM_LANES*PORT_W-1:0] lanes_enq_in_port_s0;
+  wire [NUM_LANES*PRIO_W-1:0] lanes_enq_prio_s0;
+  wire [NUM_LANES*PORT_W-1:0] lanes_enq_out_port_s0;
+  wire [NUM_LANES*PRIO_W-1:0] lanes_enq_queue_s0;
+  wire [NUM_LANES*LEN_W-1:0] lanes_enq_len_s0;
+  wire [NUM_LANES*TAG_W-1:0] lanes_enq_tag_s0;
+  wire [NUM_LANES-1:0] lanes_rel_valid_s0;
+  wire [NUM_LANES*PORT_W-1:0] lanes_rel_in_port_s0;
+  wire [NUM_LANES*PRIO_W-1:0] lanes_rel_prio_s0;
+  wire [NUM_LANES*PORT_W-1:0] lanes_rel_out_port_s0;
+  wire [NUM_LANES*PRIO_W-1:0] lanes_rel_queue_s0;
+  wire [NUM_LANES*LEN_W-1:0] lanes_rel_len_s0;
+  wire [NUM_LANES-1:0] lanes_rel_ect_s0;
+  wire [NUM_LANES*TAG_W-1:0] lanes_rel_tag_s0;
 
   // unit outputs
   wire [NUM_LANES-1:0] adm_enq_valid_s1;
@@ -334,230 +328,96 @@ module bv_top (
   wire [NUM_PORTS-1:0] pwr_out_total_en;
   wire pwr_pool_en;
 
-  // enqueue lanes
-  wire [NUM_LANES-1:0] enq_ready;
-  wire [NUM_LANES-1:0] enq_accept;
-  wire [NUM_LANES-1:0] vrd_taken;
-  wire [NUM_LANES-1:0] vrd_valid;
-  wire [NUM_LANES*VRD_W-1:0] vrd_data;
+  // request lanes
+  wire [NUM_LANES-1:0] lanes_enq_ready;
+  wire [NUM_LANES-1:0] lanes_rel_ready;
+  wire [NUM_LANES-1:0] lanes_enq_accept;
+  wire [NUM_LANES-1:0] lanes_rel_accept;
+  wire [NUM_LANES-1:0] lanes_vrd_valid;
+  wire [NUM_LANES*VRD_W-1:0] lanes_vrd_data;
+  wire [NUM_LANES-1:0] lanes_vrd_taken;
+  wire [NUM_LANES-1:0] lanes_rsp_valid;
+  wire [NUM_LANES*RSP_W-1:0] lanes_rsp_data;
+  wire [NUM_LANES-1:0] lanes_rsp_taken;
 
-  genvar lane;
-  generate
-    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_enq
-      wire accept;
-      wire taken;
-      wire fifo_empty;
-      wire ready;
-      wire s0_gclk;
-      reg valid_s0;
-      reg [PORT_W-1:0] in_port_s0;
-      reg [PRIO_W-1:0] prio_s0;
-      reg [PORT_W-1:0] out_port_s0;
-      reg [PRIO_W-1:0] queue_s0;
-      reg [LEN_W-1:0] len_s0;
-      reg [TAG_W-1:0] tag_s0;
-
-      assign accept = enq_valid[lane] && ready;
-      assign taken  = vrd_valid[lane] && vrd_ready[lane];
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          valid_s0 <= 1'b0;
-        end else if (accept || valid_s0) begin
-          valid_s0 <= accept;
-        end
-      end
-
-      bv_clk_gate u_s0_gate (
-          .clk(clk_core),
-          .en(pwr_enq_s0_en[lane]),
-          .test_en(1'b0),
-          .gclk(s0_gclk)
-      );
-
-      always @(posedge s0_gclk or negedge rst_n) begin
-        if (!rst_n) begin
-          in_port_s0 <= {PORT_W{1'b0}};
-          prio_s0 <= {PRIO_W{1'b0}};
-          out_port_s0 <= {PORT_W{1'b0}};
-          queue_s0 <= {PRIO_W{1'b0}};
-          len_s0 <= {LEN_W{1'b0}};
-          tag_s0 <= {TAG_W{1'b0}};
-        end else if (accept) begin
-          in_port_s0 <= enq_in_port[lane*PORT_W+:PORT_W];
-          prio_s0 <= enq_prio[lane*PRIO_W+:PRIO_W];
-          out_port_s0 <= enq_out_port[lane*PORT_W+:PORT_W];
-          queue_s0 <= enq_queue[lane*PRIO_W+:PRIO_W];
-          len_s0 <= enq_len[lane*LEN_W+:LEN_W];
-          tag_s0 <= enq_tag[lane*TAG_W+:TAG_W];
-        end
-      end
-
-      // credits cover every operation between accept and the verdict transfer
-      bv_credit #(
-          .DEPTH(VRD_FIFO_DEPTH)
-      ) u_credit (
-          .clk      (clk_core),
-          .rst_n    (rst_n),
-          .gate_en  (pwr_enq_credit_en[lane]),
-          .init_done(stat_init_done),
-          .accept   (accept),
-          .taken    (taken),
-          .ready    (ready)
-      );
-
-      // verdict fifo, the lane credits keep it from filling
-      bv_fifo #(
-          .WIDTH(VRD_W),
-          .DEPTH(VRD_FIFO_DEPTH)
-      ) u_vrd_fifo (
-          .clk(clk_core),
-          .rst_n(rst_n),
-          .gate_force(pwr_force),
-          .wr_en(adm_vrd_valid_s3[lane]),
-          .wr_data({
-            adm_vrd_tag_s3[lane*TAG_W+:TAG_W],
-            adm_vrd_admit_s3[lane],
-            adm_vrd_reason_s3[lane*REASON_W+:REASON_W]
-          }),
-          .rd_en(taken),
-          .rd_data(vrd_data[lane*VRD_W+:VRD_W]),
-          .empty(fifo_empty)
-      );
-
-      assign enq_ready[lane] = ready;
-      assign enq_accept[lane] = accept;
-      assign vrd_taken[lane] = taken;
-      assign vrd_valid[lane] = !fifo_empty;
-      assign top_enq_valid_s0[lane] = valid_s0;
-      assign top_enq_in_port_s0[lane*PORT_W+:PORT_W] = in_port_s0;
-      assign top_enq_prio_s0[lane*PRIO_W+:PRIO_W] = prio_s0;
-      assign top_enq_out_port_s0[lane*PORT_W+:PORT_W] = out_port_s0;
-      assign top_enq_queue_s0[lane*PRIO_W+:PRIO_W] = queue_s0;
-      assign top_enq_len_s0[lane*LEN_W+:LEN_W] = len_s0;
-      assign top_enq_tag_s0[lane*TAG_W+:TAG_W] = tag_s0;
-    end
-  endgenerate
-
-  // release lanes
-  wire [NUM_LANES-1:0] rel_ready;
-  wire [NUM_LANES-1:0] rel_accept;
-  wire [NUM_LANES-1:0] rsp_taken;
-  wire [NUM_LANES-1:0] rsp_valid;
-  wire [NUM_LANES*RSP_W-1:0] rsp_data;
-
-  generate
-    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_rel
-      wire accept;
-      wire taken;
-      wire fifo_empty;
-      wire ready;
-      wire s0_gclk;
-      reg valid_s0;
-      reg [PORT_W-1:0] in_port_s0;
-      reg [PRIO_W-1:0] prio_s0;
-      reg [PORT_W-1:0] out_port_s0;
-      reg [PRIO_W-1:0] queue_s0;
-      reg [LEN_W-1:0] len_s0;
-      reg ect_s0;
-      reg [TAG_W-1:0] tag_s0;
-
-      assign accept = rel_valid[lane] && ready;
-      assign taken  = rsp_valid[lane] && rsp_ready[lane];
-
-      always @(posedge clk_core or negedge rst_n) begin
-        if (!rst_n) begin
-          valid_s0 <= 1'b0;
-        end else if (accept || valid_s0) begin
-          valid_s0 <= accept;
-        end
-      end
-
-      bv_clk_gate u_s0_gate (
-          .clk(clk_core),
-          .en(pwr_rel_s0_en[lane]),
-          .test_en(1'b0),
-          .gclk(s0_gclk)
-      );
-
-      always @(posedge s0_gclk or negedge rst_n) begin
-        if (!rst_n) begin
-          in_port_s0 <= {PORT_W{1'b0}};
-          prio_s0 <= {PRIO_W{1'b0}};
-          out_port_s0 <= {PORT_W{1'b0}};
-          queue_s0 <= {PRIO_W{1'b0}};
-          len_s0 <= {LEN_W{1'b0}};
-          ect_s0 <= 1'b0;
-          tag_s0 <= {TAG_W{1'b0}};
-        end else if (accept) begin
-          in_port_s0 <= rel_in_port[lane*PORT_W+:PORT_W];
-          prio_s0 <= rel_prio[lane*PRIO_W+:PRIO_W];
-          out_port_s0 <= rel_out_port[lane*PORT_W+:PORT_W];
-          queue_s0 <= rel_queue[lane*PRIO_W+:PRIO_W];
-          len_s0 <= rel_len[lane*LEN_W+:LEN_W];
-          ect_s0 <= rel_ect[lane];
-          tag_s0 <= rel_tag[lane*TAG_W+:TAG_W];
-        end
-      end
-
-      bv_credit #(
-          .DEPTH(RSP_FIFO_DEPTH)
-      ) u_credit (
-          .clk      (clk_core),
-          .rst_n    (rst_n),
-          .gate_en  (pwr_rel_credit_en[lane]),
-          .init_done(stat_init_done),
-          .accept   (accept),
-          .taken    (taken),
-          .ready    (ready)
-      );
-
-      bv_fifo #(
-          .WIDTH(RSP_W),
-          .DEPTH(RSP_FIFO_DEPTH)
-      ) u_rsp_fifo (
-          .clk(clk_core),
-          .rst_n(rst_n),
-          .gate_force(pwr_force),
-          .wr_en(ecn_rsp_valid_s5[lane]),
-          .wr_data({
-            ecn_rsp_tag_s5[lane*TAG_W+:TAG_W],
-            ecn_rsp_mark_s5[lane],
-            ecn_rsp_error_s5[lane*RERR_W+:RERR_W]
-          }),
-          .rd_en(taken),
-          .rd_data(rsp_data[lane*RSP_W+:RSP_W]),
-          .empty(fifo_empty)
-      );
-
-      assign rel_ready[lane] = ready;
-      assign rel_accept[lane] = accept;
-      assign rsp_taken[lane] = taken;
-      assign rsp_valid[lane] = !fifo_empty;
-      assign top_rel_valid_s0[lane] = valid_s0;
-      assign top_rel_in_port_s0[lane*PORT_W+:PORT_W] = in_port_s0;
-      assign top_rel_prio_s0[lane*PRIO_W+:PRIO_W] = prio_s0;
-      assign top_rel_out_port_s0[lane*PORT_W+:PORT_W] = out_port_s0;
-      assign top_rel_queue_s0[lane*PRIO_W+:PRIO_W] = queue_s0;
-      assign top_rel_len_s0[lane*LEN_W+:LEN_W] = len_s0;
-      assign top_rel_ect_s0[lane] = ect_s0;
-      assign top_rel_tag_s0[lane*TAG_W+:TAG_W] = tag_s0;
-    end
-  endgenerate
+  bv_lanes #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_PRIOS(NUM_PRIOS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_lanes (
+      .clk                  (clk_core),
+      .rst_n                (rst_n),
+      .top_enq_valid        (enq_valid),
+      .top_enq_in_port      (enq_in_port),
+      .top_enq_prio         (enq_prio),
+      .top_enq_out_port     (enq_out_port),
+      .top_enq_queue        (enq_queue),
+      .top_enq_len          (enq_len),
+      .top_enq_tag          (enq_tag),
+      .top_rel_valid        (rel_valid),
+      .top_rel_in_port      (rel_in_port),
+      .top_rel_prio         (rel_prio),
+      .top_rel_out_port     (rel_out_port),
+      .top_rel_queue        (rel_queue),
+      .top_rel_len          (rel_len),
+      .top_rel_ect          (rel_ect),
+      .top_rel_tag          (rel_tag),
+      .top_vrd_ready        (vrd_ready),
+      .top_rsp_ready        (rsp_ready),
+      .adm_vrd_valid_s3     (adm_vrd_valid_s3),
+      .adm_vrd_admit_s3     (adm_vrd_admit_s3),
+      .adm_vrd_reason_s3    (adm_vrd_reason_s3),
+      .adm_vrd_tag_s3       (adm_vrd_tag_s3),
+      .ecn_rsp_valid_s5     (ecn_rsp_valid_s5),
+      .ecn_rsp_mark_s5      (ecn_rsp_mark_s5),
+      .ecn_rsp_error_s5     (ecn_rsp_error_s5),
+      .ecn_rsp_tag_s5       (ecn_rsp_tag_s5),
+      .stat_init_done       (stat_init_done),
+      .pwr_force            (pwr_force),
+      .pwr_enq_s0_en        (pwr_enq_s0_en),
+      .pwr_rel_s0_en        (pwr_rel_s0_en),
+      .pwr_enq_credit_en    (pwr_enq_credit_en),
+      .pwr_rel_credit_en    (pwr_rel_credit_en),
+      .lanes_enq_ready      (lanes_enq_ready),
+      .lanes_rel_ready      (lanes_rel_ready),
+      .lanes_enq_accept     (lanes_enq_accept),
+      .lanes_rel_accept     (lanes_rel_accept),
+      .lanes_enq_valid_s0   (lanes_enq_valid_s0),
+      .lanes_enq_in_port_s0 (lanes_enq_in_port_s0),
+      .lanes_enq_prio_s0    (lanes_enq_prio_s0),
+      .lanes_enq_out_port_s0(lanes_enq_out_port_s0),
+      .lanes_enq_queue_s0   (lanes_enq_queue_s0),
+      .lanes_enq_len_s0     (lanes_enq_len_s0),
+      .lanes_enq_tag_s0     (lanes_enq_tag_s0),
+      .lanes_rel_valid_s0   (lanes_rel_valid_s0),
+      .lanes_rel_in_port_s0 (lanes_rel_in_port_s0),
+      .lanes_rel_prio_s0    (lanes_rel_prio_s0),
+      .lanes_rel_out_port_s0(lanes_rel_out_port_s0),
+      .lanes_rel_queue_s0   (lanes_rel_queue_s0),
+      .lanes_rel_len_s0     (lanes_rel_len_s0),
+      .lanes_rel_ect_s0     (lanes_rel_ect_s0),
+      .lanes_rel_tag_s0     (lanes_rel_tag_s0),
+      .lanes_vrd_valid      (lanes_vrd_valid),
+      .lanes_vrd_data       (lanes_vrd_data),
+      .lanes_vrd_taken      (lanes_vrd_taken),
+      .lanes_rsp_valid      (lanes_rsp_valid),
+      .lanes_rsp_data       (lanes_rsp_data),
+      .lanes_rsp_taken      (lanes_rsp_taken)
+  );
 
   // lane outputs
-  assign enq0_ready = enq_ready[0];
-  assign enq1_ready = enq_ready[1];
-  assign rel0_ready = rel_ready[0];
-  assign rel1_ready = rel_ready[1];
-  assign vrd0_valid = vrd_valid[0];
-  assign {vrd0_tag, vrd0_admit, vrd0_reason} = vrd_data[0+:VRD_W];
-  assign vrd1_valid = vrd_valid[1];
-  assign {vrd1_tag, vrd1_admit, vrd1_reason} = vrd_data[VRD_W+:VRD_W];
-  assign rsp0_valid = rsp_valid[0];
-  assign {rsp0_tag, rsp0_mark, rsp0_error} = rsp_data[0+:RSP_W];
-  assign rsp1_valid = rsp_valid[1];
-  assign {rsp1_tag, rsp1_mark, rsp1_error} = rsp_data[RSP_W+:RSP_W];
+  assign enq0_ready = lanes_enq_ready[0];
+  assign enq1_ready = lanes_enq_ready[1];
+  assign rel0_ready = lanes_rel_ready[0];
+  assign rel1_ready = lanes_rel_ready[1];
+  assign vrd0_valid = lanes_vrd_valid[0];
+  assign {vrd0_tag, vrd0_admit, vrd0_reason} = lanes_vrd_data[0+:VRD_W];
+  assign vrd1_valid = lanes_vrd_valid[1];
+  assign {vrd1_tag, vrd1_admit, vrd1_reason} = lanes_vrd_data[VRD_W+:VRD_W];
+  assign rsp0_valid = lanes_rsp_valid[0];
+  assign {rsp0_tag, rsp0_mark, rsp0_error} = lanes_rsp_data[0+:RSP_W];
+  assign rsp1_valid = lanes_rsp_valid[1];
+  assign {rsp1_tag, rsp1_mark, rsp1_error} = lanes_rsp_data[RSP_W+:RSP_W];
 
   // admission and accounting
   bv_commit #(
@@ -567,21 +427,21 @@ module bv_top (
   ) u_commit (
       .clk                  (clk_core),
       .rst_n                (rst_n),
-      .top_enq_valid_s0     (top_enq_valid_s0),
-      .top_enq_in_port_s0   (top_enq_in_port_s0),
-      .top_enq_prio_s0      (top_enq_prio_s0),
-      .top_enq_out_port_s0  (top_enq_out_port_s0),
-      .top_enq_queue_s0     (top_enq_queue_s0),
-      .top_enq_len_s0       (top_enq_len_s0),
-      .top_enq_tag_s0       (top_enq_tag_s0),
-      .top_rel_valid_s0     (top_rel_valid_s0),
-      .top_rel_in_port_s0   (top_rel_in_port_s0),
-      .top_rel_prio_s0      (top_rel_prio_s0),
-      .top_rel_out_port_s0  (top_rel_out_port_s0),
-      .top_rel_queue_s0     (top_rel_queue_s0),
-      .top_rel_len_s0       (top_rel_len_s0),
-      .top_rel_ect_s0       (top_rel_ect_s0),
-      .top_rel_tag_s0       (top_rel_tag_s0),
+      .top_enq_valid_s0     (lanes_enq_valid_s0),
+      .top_enq_in_port_s0   (lanes_enq_in_port_s0),
+      .top_enq_prio_s0      (lanes_enq_prio_s0),
+      .top_enq_out_port_s0  (lanes_enq_out_port_s0),
+      .top_enq_queue_s0     (lanes_enq_queue_s0),
+      .top_enq_len_s0       (lanes_enq_len_s0),
+      .top_enq_tag_s0       (lanes_enq_tag_s0),
+      .top_rel_valid_s0     (lanes_rel_valid_s0),
+      .top_rel_in_port_s0   (lanes_rel_in_port_s0),
+      .top_rel_prio_s0      (lanes_rel_prio_s0),
+      .top_rel_out_port_s0  (lanes_rel_out_port_s0),
+      .top_rel_queue_s0     (lanes_rel_queue_s0),
+      .top_rel_len_s0       (lanes_rel_len_s0),
+      .top_rel_ect_s0       (lanes_rel_ect_s0),
+      .top_rel_tag_s0       (lanes_rel_tag_s0),
       .cfg_shared_size      (cfg_shared_size),
       .cfg_hdrm_size        (cfg_hdrm_size),
       .cfg_ewma_weight      (cfg_ewma_weight),
@@ -758,14 +618,14 @@ module bv_top (
       .csr_commit        (csr_commit),
       .csr_stat_req      (csr_stat_req),
       .csr_stat_index    (csr_stat_index),
-      .top_enq_accept    (enq_accept),
-      .top_rel_accept    (rel_accept),
-      .top_enq_ready     (enq_ready),
-      .top_rel_ready     (rel_ready),
-      .top_vrd_taken     (vrd_taken),
-      .top_rsp_taken     (rsp_taken),
-      .top_enq_valid_s0  (top_enq_valid_s0),
-      .top_rel_valid_s0  (top_rel_valid_s0),
+      .top_enq_accept    (lanes_enq_accept),
+      .top_rel_accept    (lanes_rel_accept),
+      .top_enq_ready     (lanes_enq_ready),
+      .top_rel_ready     (lanes_rel_ready),
+      .top_vrd_taken     (lanes_vrd_taken),
+      .top_rsp_taken     (lanes_rsp_taken),
+      .top_enq_valid_s0  (lanes_enq_valid_s0),
+      .top_rel_valid_s0  (lanes_rel_valid_s0),
       .adm_enq_valid_s1  (adm_enq_valid_s1),
       .adm_rel_valid_s1  (adm_rel_valid_s1),
       .adm_enq_valid_s2  (adm_enq_valid_s2),

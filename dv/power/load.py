@@ -29,7 +29,7 @@ SCOPES = {
     "bv_ecn and bv_stat": ["u_ecn", "u_stat"],
     "bv_ecn, bv_stat and bv_pwr": ["u_ecn", "u_stat", "u_pwr"],
     "bv_commit": ["u_commit"],
-    "bv_top own registers": ["top"],
+    "bv_lanes": ["u_lanes"],
 }
 
 

@@ -276,54 +276,15 @@ bind bv_stat bv_pwr_checker #(
 );
 
 // s0 registers of the request lanes
-bind bv_top bv_pwr_checker #(
-    .GROUPS(NUM_LANES),
-    .WIDTH (2 * PORT_W + 2 * PRIO_W + LEN_W + TAG_W)
-) u_pwr_enq_s0_checker (
-    .clk(clk_core),
+bind bv_lane bv_pwr_checker #(
+    .GROUPS(1),
+    .WIDTH (REQ_W)
+) u_pwr_s0_checker (
+    .clk(clk),
     .rst_n(rst_n),
-    .gate_en(pwr_enq_s0_en),
-    .update(enq_accept),
-    .state({
-      g_enq[1].in_port_s0,
-      g_enq[1].prio_s0,
-      g_enq[1].out_port_s0,
-      g_enq[1].queue_s0,
-      g_enq[1].len_s0,
-      g_enq[1].tag_s0,
-      g_enq[0].in_port_s0,
-      g_enq[0].prio_s0,
-      g_enq[0].out_port_s0,
-      g_enq[0].queue_s0,
-      g_enq[0].len_s0,
-      g_enq[0].tag_s0
-    })
-);
-
-bind bv_top bv_pwr_checker #(
-    .GROUPS(NUM_LANES),
-    .WIDTH (2 * PORT_W + 2 * PRIO_W + LEN_W + 1 + TAG_W)
-) u_pwr_rel_s0_checker (
-    .clk(clk_core),
-    .rst_n(rst_n),
-    .gate_en(pwr_rel_s0_en),
-    .update(rel_accept),
-    .state({
-      g_rel[1].in_port_s0,
-      g_rel[1].prio_s0,
-      g_rel[1].out_port_s0,
-      g_rel[1].queue_s0,
-      g_rel[1].len_s0,
-      g_rel[1].ect_s0,
-      g_rel[1].tag_s0,
-      g_rel[0].in_port_s0,
-      g_rel[0].prio_s0,
-      g_rel[0].out_port_s0,
-      g_rel[0].queue_s0,
-      g_rel[0].len_s0,
-      g_rel[0].ect_s0,
-      g_rel[0].tag_s0
-    })
+    .gate_en(s0_gate_en),
+    .update(accept),
+    .state(data_s0)
 );
 
 // lane credits
