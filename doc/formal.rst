@@ -2,8 +2,8 @@ Belvedere-TM formal verification
 ================================
 
 The proofs run SymbiYosys on bv_pfc, on the commit path (bv_commit, which holds
-bv_adm and bv_acct), on the request lanes of bv_top and on the clock gates of
-the whole of bv_top. Every harness
+bv_adm and bv_acct), on the request lanes (bv_lanes, inside bv_top) and on the
+clock gates of the whole of bv_top. Every harness
 elaborates the design at 2 ports, 2 priorities and ``NUM_CELLS`` = 32, so every
 count is 6 bits wide. Each proof is a ``.sby`` file in ``formal/``, or one task
 of it, and its harness is a module ``formal/bv_*_formal.sv`` written with
@@ -119,8 +119,8 @@ before any optimization that could merge a flop or move its enable. It matches
 the clock of each flop with the ``gclk`` of exactly one gate or with
 ``clk_core``, adds one assertion per gate over every flop behind it, named
 ``gate_hold.`` followed by the gate's instance path, and the gates are then
-flattened to the open model. At the formal size it finds 252 gates with 569
-flop cells (6,306 bits) behind them, and 34 flop cells (58 bits) on
+flattened to the open model. At the formal size it finds 252 gates with 547
+flop cells (6,306 bits) behind them, and 32 flop cells (56 bits) on
 ``clk_core``, one of which is the harness's own. The memory of the statistics
 bank is built from flops at this size, so each of its words is checked behind
 its own gate. The script stops the proof with an error if it finds any of the
@@ -176,8 +176,8 @@ together with the checks.
 
 The proof is split into five tasks by the instance path of the gate:
 ``commit``, ``csr``, ``ecn`` and ``stat`` take the gates of those units, and
-``lanes`` takes every other gate (the request lanes, credits and FIFOs of
-bv_top and the gates of bv_pfc). The patterns split the 252 gates into 36, 122,
+``lanes`` takes every other gate (the S0 registers, credits and FIFOs of
+bv_lanes and the gates of bv_pfc). The patterns split the 252 gates into 36, 122,
 16, 34 and 44, in that order, and each task logs its count. Every task
 elaborates the whole of bv_top and identifies every gate and flop, but asserts
 only the checks of its own gates together with every helper, so the cone of

@@ -11,7 +11,7 @@ the interface specification holds under any backpressure.
             enq0/1   rel0/1                                    APB
               |        |                                        |
          +----v--------v----+      config      +----------------v---+
-         | bv_top S0 regs   |<-----------------+      bv_csr        |
+         | bv_lanes S0 regs |<-----------------+      bv_csr        |
          +----+--------+----+                  +--+------^------^---+
               |        |                          |      |      |
          +----v--------v----+  deltas  +----------v-+    |      |
@@ -28,6 +28,176 @@ the interface specification holds under any backpressure.
                                       rsp0/1       +------------+
                                                    (events from adm, ecn, pfc)
 
+Units
+-----
+
+bv_top holds the reset synchronizer, the packing of the request and output
+ports and one instance of each unit. ``make pnr`` lays out bv_lanes, bv_adm,
+bv_acct, bv_ecn, bv_pfc, bv_stat, bv_pwr and bv_csr, each as a block of its
+own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Contents
+   * - ``u_rst_sync``
+     - ``bv_rst_sync``
+     - reset synchronizer
+   * - ``u_lanes``
+     - ``bv_lanes``
+     - the four request lanes: ``g_enq[0..1].u_lane`` and
+       ``g_rel[0..1].u_lane``, each a ``bv_lane``
+   * - ``u_commit``
+     - ``bv_commit``
+     - ``u_adm`` (``bv_adm``, S1 to S3) and ``u_acct`` (``bv_acct``,
+       counters)
+   * - ``u_ecn``
+     - ``bv_ecn``
+     - EWMA, curves and marking, S4 to S6
+   * - ``u_pfc``
+     - ``bv_pfc``
+     - XOFF states and PFC timers
+   * - ``u_stat``
+     - ``bv_stat``
+     - statistics bank
+   * - ``u_pwr``
+     - ``bv_pwr``
+     - clock enables
+   * - ``u_csr``
+     - ``bv_csr``
+     - APB registers and configuration sets
+
+bv_lanes takes ``clk`` and ``rst_n`` from bv_top, and its buses pack lane ``i``
+at ``[i*W +: W]`` like every other unit.
+
+.. list-table:: bv_lanes ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - From, to
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - ``clk_core`` and the synchronized reset
+   * - ``top_enq_valid``, ``top_rel_valid``, ``top_rel_ect``,
+       ``top_vrd_ready``, ``top_rsp_ready``
+     - in
+     - 2
+     - request and output ports, packed by bv_top
+   * - ``top_enq_in_port``, ``top_enq_prio``, ``top_enq_out_port``,
+       ``top_enq_queue`` and the same for ``top_rel_``
+     - in
+     - ``2*3``
+     - request ports
+   * - ``top_enq_len``, ``top_rel_len``
+     - in
+     - ``2*6``
+     - request ports
+   * - ``top_enq_tag``, ``top_rel_tag``
+     - in
+     - ``2*16``
+     - request ports
+   * - ``adm_vrd_valid_s3``, ``adm_vrd_admit_s3``, ``adm_vrd_reason_s3``,
+       ``adm_vrd_tag_s3``
+     - in
+     - as listed under bv_adm outputs
+     - verdict FIFO writes
+   * - ``ecn_rsp_valid_s5``, ``ecn_rsp_mark_s5``, ``ecn_rsp_error_s5``,
+       ``ecn_rsp_tag_s5``
+     - in
+     - as listed under Other units
+     - response FIFO writes
+   * - ``stat_init_done``
+     - in
+     - 1
+     - every lane credit
+   * - ``pwr_force``
+     - in
+     - 1
+     - every FIFO gate
+   * - ``pwr_enq_s0_en``, ``pwr_rel_s0_en``, ``pwr_enq_credit_en``,
+       ``pwr_rel_credit_en``
+     - in
+     - 2
+     - S0 payload and credit gates of each lane
+   * - ``lanes_enq_ready``, ``lanes_rel_ready``
+     - out
+     - 2
+     - request ready ports
+   * - ``lanes_enq_accept``, ``lanes_rel_accept``, ``lanes_vrd_taken``,
+       ``lanes_rsp_taken``
+     - out
+     - 2
+     - bv_pwr, the accepts and the output transfers of each lane
+   * - ``lanes_enq_*_s0``, ``lanes_rel_*_s0``
+     - out
+     - as listed under bv_lanes to bv_adm
+     - bv_commit, bv_pwr (valids only)
+   * - ``lanes_vrd_valid``, ``lanes_rsp_valid``
+     - out
+     - 2
+     - verdict and response valid ports
+   * - ``lanes_vrd_data``
+     - out
+     - ``2*20``
+     - verdict ports, ``{tag, admit, reason}`` of each lane
+   * - ``lanes_rsp_data``
+     - out
+     - ``2*19``
+     - response ports, ``{tag, mark, error}`` of each lane
+
+.. list-table:: bv_lane ports, parameters ``REQ_W``, ``OUT_W`` and ``DEPTH``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Notes
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     -
+   * - ``s0_gate_en``, ``credit_gate_en``
+     - in
+     - 1
+     - enables of the S0 payload gate and of the credit gate
+   * - ``gate_force``
+     - in
+     - 1
+     - opens every gate of the FIFO
+   * - ``init_done``
+     - in
+     - 1
+     - holds the ready low until it is high
+   * - ``in_valid``, ``in_data``
+     - in
+     - 1, ``REQ_W``
+     - the request
+   * - ``in_ready``, ``accept``
+     - out
+     - 1
+     - the registered ready, and valid and ready together
+   * - ``valid_s0``, ``data_s0``
+     - out
+     - 1, ``REQ_W``
+     - the S0 register, loaded at an accept
+   * - ``out_wr_en``, ``out_wr_data``
+     - in
+     - 1, ``OUT_W``
+     - FIFO write
+   * - ``out_valid``, ``out_data``
+     - out
+     - 1, ``OUT_W``
+     - the FIFO head
+   * - ``out_ready``, ``taken``
+     - in, out
+     - 1
+     - output ready, and valid and ready together
+
 Pipeline
 --------
 
@@ -42,8 +212,8 @@ batch ``n``, whether it is the stage's register or logic computed from it.
      - Enqueue lanes
      - Release lanes
    * - S0
-     - input register (bv_top)
-     - input register (bv_top)
+     - input register (bv_lanes)
+     - input register (bv_lanes)
    * - S1
      - decode, range check, committed set read, counter prefetch
      - same
@@ -145,20 +315,25 @@ A unit that reads configuration after S1 keeps the fields it needs aligned with
 its batch, by carrying them down the pipeline or by a copy loaded a fixed
 number of cycles after ``csr_commit``.
 
-.. list-table:: bv_top to bv_adm (S0 registers)
+.. list-table:: bv_lanes to bv_adm (S0 registers)
    :header-rows: 1
 
    * - Signal
      - Width
-   * - ``top_enq_valid_s0``, ``top_rel_valid_s0``, ``top_rel_ect_s0``
+   * - ``lanes_enq_valid_s0``, ``lanes_rel_valid_s0``, ``lanes_rel_ect_s0``
      - 2
-   * - ``top_enq_in_port_s0``, ``top_enq_prio_s0``, ``top_enq_out_port_s0``,
-       ``top_enq_queue_s0`` and the same for ``top_rel_``
+   * - ``lanes_enq_in_port_s0``, ``lanes_enq_prio_s0``,
+       ``lanes_enq_out_port_s0``, ``lanes_enq_queue_s0`` and the same for
+       ``lanes_rel_``
      - ``2*3``
-   * - ``top_enq_len_s0``, ``top_rel_len_s0``
+   * - ``lanes_enq_len_s0``, ``lanes_rel_len_s0``
      - ``2*6``
-   * - ``top_enq_tag_s0``, ``top_rel_tag_s0``
+   * - ``lanes_enq_tag_s0``, ``lanes_rel_tag_s0``
      - ``2*16``
+
+bv_commit takes these on ports named ``top_enq_*_s0`` and ``top_rel_*_s0``,
+and bv_pwr takes the lane valids and the accept, ready and take pulses of
+bv_lanes on ports named ``top_*``.
 
 .. list-table:: bv_adm outputs
    :header-rows: 1
@@ -168,13 +343,13 @@ number of cycles after ``csr_commit``.
      - To
    * - ``adm_vrd_valid_s3``, ``adm_vrd_admit_s3``
      - 2
-     - bv_top verdict FIFOs, written at edge ``n + 4``
+     - bv_lanes verdict FIFOs, written at edge ``n + 4``
    * - ``adm_vrd_reason_s3``
      - ``2*3``
-     - bv_top
+     - bv_lanes
    * - ``adm_vrd_tag_s3``
      - ``2*16``
-     - bv_top
+     - bv_lanes
    * - ``adm_rel_valid_s3``, ``adm_rel_ect_s3``, ``adm_rel_ecn_en_s3``,
        ``adm_rel_ewma_en_s3``
      - 2
@@ -251,13 +426,13 @@ number of cycles after ``csr_commit``.
      - From, to
    * - ``ecn_rsp_valid_s5``, ``ecn_rsp_mark_s5``
      - 2
-     - bv_ecn to bv_top response FIFOs, written at edge ``n + 6``
+     - bv_ecn to bv_lanes response FIFOs, written at edge ``n + 6``
    * - ``ecn_rsp_error_s5``
      - ``2*2``
-     - bv_ecn to bv_top
+     - bv_ecn to bv_lanes
    * - ``ecn_rsp_tag_s5``
      - ``2*16``
-     - bv_ecn to bv_top
+     - bv_ecn to bv_lanes
    * - ``ecn_mark_valid_s5``
      - 2
      - bv_ecn to bv_stat
@@ -278,7 +453,8 @@ number of cycles after ``csr_commit``.
      - bv_stat to bv_csr, the value read, cleared in the same access
    * - ``stat_init_done``
      - 1
-     - bv_stat to bv_top and bv_csr, the bank sweep after reset has ended
+     - bv_stat to bv_lanes, bv_top and bv_csr, the bank sweep after reset
+       has ended
    * - ``pwr_*_en``, ``pwr_force``
      -
      - bv_pwr to the gated units, listed in Clock gating (Enables)

@@ -226,11 +226,12 @@ The all-minimum build synthesizes to about 76,000 cells, past the 40,000 at
 which a layout of the whole block is no longer practical on the flow's
 machines. ``make pnr`` therefore lays out the all-minimum build unit by unit,
 with the same config and SDC for every unit. ``pnr-<unit>`` runs one of them
-(``commit``, ``csr``, ``pfc``, ``ecn``, ``stat`` and ``pwr``), with the unit as
+(``adm``, ``acct``, ``lanes``, ``csr``, ``pfc``, ``ecn``, ``stat`` and
+``pwr``), with the unit as
 the top module, its own file list ``rtl/<unit>.f`` and its ports ``clk`` and
 ``rst_n`` in place of ``clk_core`` and ``rst_core_n``. The logic that bv_top
-holds itself (reset synchronizer, S0 registers, credits and the verdict and
-response FIFOs) is not laid out. Every port of a unit gets the budget of
+holds itself (the reset synchronizer and the port packing) is not laid out.
+Every port of a unit gets the budget of
 bv_top's ports (900 ps of each path used outside, 50 ps of hold needed
 outside), moved by the clock-tree delay of the neighbouring register. In the
 block one tree reaches every unit, so the register on the other side of a

@@ -1,11 +1,12 @@
 Top level and register block
 ============================
 
-bv_top holds the chip-facing ports, the reset synchronizer, the S0 input
-registers of the four request lanes, the output FIFOs with their lane credits,
-and the wiring between the units. bv_csr is the APB4 slave. It holds the shadow
-and active configuration sets, the interrupt and global error registers, and
-the read paths to the live counters and the statistics bank.
+bv_top holds the chip-facing ports, the reset synchronizer and the wiring
+between the units. The four request lanes, each with its S0 input register,
+its lane credits and its output FIFO, form the unit bv_lanes. bv_csr is the
+APB4 slave. It holds the shadow and active configuration sets, the interrupt
+and global error registers, and the read paths to the live counters and the
+statistics bank.
 
 Top level
 ---------
@@ -23,11 +24,51 @@ then every request ready, every verdict and response valid, every
 bv_pfc so that no take can happen. The request readies rise at the first edge
 after ``stat_init_done`` is seen high.
 
+Request lanes
+~~~~~~~~~~~~~
+
+bv_top packs the request ports of each kind lane 0 first and hands them to
+bv_lanes, which returns the readies and the packed verdict and response words
+that bv_top unpacks onto the output ports. bv_lanes holds one ``bv_lane`` per
+lane, in the generate blocks ``g_enq[0..1]`` and ``g_rel[0..1]``, each
+instance named ``u_lane``. A bv_lane holds the S0 register with its clock gate
+(``u_s0_gate``), one ``bv_credit`` (``u_credit``) and one ``bv_fifo``
+(``u_fifo``). It carries the request and the output as packed words, so both
+lane kinds use the same module with the parameters below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - ``REQ_W``
+     - ``OUT_W``
+     - ``DEPTH``
+     - Request word, MSB first
+     - Output word, MSB first
+   * - enqueue
+     - 34
+     - 20
+     - 6
+     - ``in_port``, ``prio``, ``out_port``, ``queue``, ``len``, ``tag``
+     - ``tag``, ``admit``, ``reason``
+   * - release
+     - 35
+     - 19
+     - 8
+     - ``in_port``, ``prio``, ``out_port``, ``queue``, ``len``, ``ect``,
+       ``tag``
+     - ``tag``, ``mark``, ``error``
+
+The clock enables of a lane come from bv_pwr (``pwr_enq_s0_en``,
+``pwr_rel_s0_en``, ``pwr_enq_credit_en`` and ``pwr_rel_credit_en`` by lane, and
+``pwr_force`` for every FIFO), and ``stat_init_done`` reaches every credit
+counter. bv_lanes is laid out as a unit of its own.
+
 Input stage
 ~~~~~~~~~~~
 
-Each of the four request lanes has an S0 register (``top_enq_*_s0`` and
-``top_rel_*_s0``). It is loaded at the edge that accepts a request and its
+Each of the four request lanes has an S0 register (``lanes_enq_*_s0`` and
+``lanes_rel_*_s0``). It is loaded at the edge that accepts a request and its
 valid bit clears at the next edge without one. There is no skid buffer, so an
 accepted request is always in S0 in the cycle after its accepting edge, and the
 batch that reaches bv_commit is exactly the set of requests accepted at one
