@@ -2,6 +2,7 @@
 GRP_TASKS := term0 term1 term3 term4 term5 term6 hdrm0 hdrm1 hdrm2 hdrm3 hdrm4 hdrm5 \
 	hdrm6_0 hdrm6_1 hdrm6_2 hdrm6_3 hdrm7
 GATE_TASKS := commit csr lanes ecn stat
+BMC_TASKS := gs gh qs gr domain
 ACCT_TASKS := match_qs match_gs match_qr match_gr match_gh match_ports next match_pools \
 	views route limited rule bounded total ports in_totals out_totals pools regs init reach
 
@@ -16,10 +17,12 @@ FORMAL_PROOFS := \
 	bv_commit_enq.gh \
 	bv_commit_enq.gr \
 	bv_commit_enq.qr \
+	bv_commit_bmc.qr \
 	$(addprefix bv_adm_grp.,$(GRP_TASKS)) \
 	$(addprefix bv_acct_update.,$(ACCT_TASKS)) \
 	bv_adm_rls \
 	bv_adm_enq.fits \
+	$(addprefix bv_commit_bmc.,$(BMC_TASKS)) \
 	bv_adm_enq.split \
 	bv_adm_rooms.pools \
 	bv_adm_rooms.lanes \
