@@ -314,6 +314,12 @@ module bv_formal_commit_props #(
     end
   endfunction
 
+  function automatic signed [SUM_W-1:0] length(input [LEN_W-1:0] value);
+    begin
+      length = {{(SUM_W - LEN_W) {1'b0}}, value};
+    end
+  endfunction
+
   function automatic signed [SUM_W-1:0] saturated(input signed [SUM_W-1:0] value);
     begin
       saturated = (value > ROOM_HIGH) ? ROOM_HIGH : value;
@@ -347,12 +353,14 @@ module bv_formal_commit_props #(
   reg signed [SUM_W-1:0] forward_gs;
   reg signed [SUM_W-1:0] forward_qt;
   reg signed [SUM_W-1:0] forward_qs;
-  reg signed [SUM_W-1:0] returned;
+  reg signed [SUM_W-1:0] taken;
   reg shared;
 
   always @(*) begin
     release_fetch = 1'b1;
     release_counts = 1'b1;
+    taken = '0;
+    shared = 1'b0;
     release_forward = 1'b1;
     release_window = 1'b1;
     for (int lane = 0; lane < 2; lane++) begin
@@ -434,17 +442,17 @@ module bv_formal_commit_props #(
       release_returns[lane] = 1'b1;
       if (rel_eff_s2[lane]) begin
         shared = lane == 1 && rel_eff_s2[0] && rel_grp_s2[0+:GIDX_W] == rel_grp_s2[GIDX_W+:GIDX_W];
-        returned = count(rel_gr_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_gr_s2[0+:LEN_W]) : 0);
-        release_returns[lane] &= returned <= next_gr[grp_at];
-        returned = count(rel_gs_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_gs_s2[0+:LEN_W]) : 0);
-        release_returns[lane] &= returned <= next_gs[grp_at];
-        returned = count(rel_gh_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_gh_s2[0+:LEN_W]) : 0);
-        release_returns[lane] &= returned <= next_gh[grp_at];
+        taken = length(rel_gr_s2[LEN_W*lane+:LEN_W]) + (shared ? length(rel_gr_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= taken <= next_gr[grp_at];
+        taken = length(rel_gs_s2[LEN_W*lane+:LEN_W]) + (shared ? length(rel_gs_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= taken <= next_gs[grp_at];
+        taken = length(rel_gh_s2[LEN_W*lane+:LEN_W]) + (shared ? length(rel_gh_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= taken <= next_gh[grp_at];
         shared = lane == 1 && rel_eff_s2[0] && rel_que_s2[0+:QIDX_W] == rel_que_s2[QIDX_W+:QIDX_W];
-        returned = count(rel_qr_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_qr_s2[0+:LEN_W]) : 0);
-        release_returns[lane] &= returned <= next_qr[que_at];
-        returned = count(rel_qs_s2[LEN_W*lane+:LEN_W]) + (shared ? count(rel_qs_s2[0+:LEN_W]) : 0);
-        release_returns[lane] &= returned <= next_qs[que_at];
+        taken = length(rel_qr_s2[LEN_W*lane+:LEN_W]) + (shared ? length(rel_qr_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= taken <= next_qr[que_at];
+        taken = length(rel_qs_s2[LEN_W*lane+:LEN_W]) + (shared ? length(rel_qs_s2[0+:LEN_W]) : 0);
+        release_returns[lane] &= taken <= next_qs[que_at];
       end
     end
 
