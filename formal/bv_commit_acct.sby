@@ -4,7 +4,6 @@ regs
 split
 verdicts
 stage2
-prove
 
 [options]
 mode prove
@@ -20,7 +19,6 @@ regs: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/i
 split: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=1
 verdicts: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=2
 stage2: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=3
-prove: read_slang --blackboxed-module bv_clk_gate --top bv_commit_formal -I rtl/include -f rtl/commit.f bv_adm_rls_spec.sv bv_adm_rls_contract.sv bv_acct_slot_contract.sv bv_acct_update_contract.sv bv_commit_formal.sv -G CHECK=4
 hierarchy -top bv_commit_formal
 proc
 cutpoint w:u_commit.u_adm.u_enq.enq_admit_s2 w:u_commit.u_adm.u_enq.enq_reason_s2

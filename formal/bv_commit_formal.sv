@@ -42,7 +42,6 @@ module bv_commit_formal (
   localparam C_SPLIT = 1;
   localparam C_VERDICTS = 2;
   localparam C_STAGE2 = 3;
-  localparam C_OPEN = 4;
   localparam C_REGS = 5;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -710,7 +709,7 @@ module bv_commit_formal (
   end
 
   wire split_next;
-  wire covered_next;
+  wire unused_covered_next;
   wire unused_within_next;
 
   bv_acct_update_contract #(
@@ -751,7 +750,7 @@ module bv_commit_formal (
       .acct_out_sh_use    (acct_out_sh_use),
       .acct_hr_use        (acct_hr_use),
       .batch_split        (split_next),
-      .returns_covered    (covered_next),
+      .returns_covered    (unused_covered_next),
       .next_within        (unused_within_next)
   );
 
@@ -911,8 +910,8 @@ module bv_commit_formal (
 
   // The counters and the S2 and S3 registers load the values above, so a property proven of
   // them holds of the registers one cycle later. Field and fetch invariants carry over by
-  // themselves and are proven by plain induction. The contract window of the release
-  // decision and the returns of the next batch do not finish yet and share one task.
+  // themselves and are proven by plain induction. The contract window of the release decision
+  // and the returns of the next batch are proven by bv_commit_returns.
   always @(*) begin
     if (CHECK == C_REGS) begin
     end else if (CHECK == C_FIELDS) begin
@@ -926,20 +925,15 @@ module bv_commit_formal (
       assume (batch_split);
       assume (returns_covered);
       assume (verdicts_match);
-      if (CHECK == C_OPEN) begin
-        assert (contracts_in_domain);
-        assert (covered_next);
-      end else begin
-        assume (contracts_in_domain);
-        if (CHECK == C_SPLIT) begin
-          assert (split_next);
-        end
-        if (CHECK == C_VERDICTS) begin
-          assert (verdicts_next);
-        end
-        if (CHECK == C_STAGE2) begin
-          assert (stage2_next);
-        end
+      assume (contracts_in_domain);
+      if (CHECK == C_SPLIT) begin
+        assert (split_next);
+      end
+      if (CHECK == C_VERDICTS) begin
+        assert (verdicts_next);
+      end
+      if (CHECK == C_STAGE2) begin
+        assert (stage2_next);
       end
     end
   end

@@ -28,26 +28,7 @@ helpers: depth 2
 
 [engines]
 helpers: smtbmc yices
-forward: smtbmc bitwuzla
-totals: smtbmc bitwuzla
-parts1: smtbmc yices
-parts2: smtbmc yices
-parts3: smtbmc yices
-parts4: smtbmc yices
-bounds: smtbmc bitwuzla
-next: smtbmc yices
-window: smtbmc bitwuzla
-ret_gr0: smtbmc bitwuzla
-ret_gr1: smtbmc bitwuzla
-ret_gs0: smtbmc bitwuzla
-ret_gs1: smtbmc bitwuzla
-ret_gh0: smtbmc bitwuzla
-ret_gh1: smtbmc bitwuzla
-ret_qr0: smtbmc bitwuzla
-ret_qr1: smtbmc bitwuzla
-ret_qs0: smtbmc bitwuzla
-ret_qs1: smtbmc bitwuzla
-returns: smtbmc bitwuzla
+~helpers: smtbmc bitwuzla
 
 [script]
 read_verilog bv_clk_gate_open.v
@@ -81,6 +62,21 @@ helpers: cutpoint w:u_commit.u_adm.u_rls.grp_ok w:u_commit.u_adm.u_rls.que_ok
 cutpoint w:u_commit.u_adm.u_enq.enq_g?_s2 w:u_commit.u_adm.u_enq.enq_q?_s2
 cutpoint w:u_commit.u_adm.u_rls.rel_g?_s2 w:u_commit.u_adm.u_rls.rel_q?_s2
 cutpoint w:u_commit.u_acct.g?_total w:u_commit.u_acct.q?_total w:u_commit.u_acct.in_total w:u_commit.u_acct.out_total
+parts2: cutpoint w:g_chain?1?.g? w:g_chain?1?.q?
+parts3: cutpoint w:g_chain?2?.g? w:g_chain?2?.q?
+parts4: cutpoint w:g_chain?3?.g? w:g_chain?3?.q?
+window: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_gr0: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_gr1: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_gs0: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_gs1: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_gh0: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_gh1: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_qr0: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_qr1: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_qs0: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+ret_qs1: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
+returns: cutpoint w:g_chain?4?.g? w:g_chain?4?.q? w:gt_after w:qt_after
 prep -top bv_commit_returns_formal
 flatten
 script enables.ys

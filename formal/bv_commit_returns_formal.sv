@@ -244,34 +244,19 @@ module bv_commit_returns_formal (
     end
   endfunction
 
-  // the count after the first slots of the batch only, so that sums can be taken slot by slot
-  function automatic [VAL_W-1:0] after_slots;
-    input [NUM_GROUPS*CNT_W-1:0] bus;
+  function automatic grp_hit;
+    input integer slot;
     input [GIDX_W-1:0] index;
-    input [NUM_SLOTS*GIDX_W-1:0] slot_index;
-    input [NUM_SLOTS*LEN_W-1:0] field;
-    input integer slots;
-    reg hit;
     begin
-      after_slots = {{(VAL_W - CNT_W) {1'b0}}, count_at(bus, index)};
-      for (int slot = 0; slot < slots; slot++) begin
-        hit = prev_eff[slot] && slot_index[GIDX_W*slot+:GIDX_W] == index;
-        if (slot < 2) begin
-          after_slots = after_slots + cells(field[LEN_W*slot+:LEN_W], hit);
-        end else begin
-          after_slots = after_slots - cells(field[LEN_W*slot+:LEN_W], hit);
-        end
-      end
+      grp_hit = prev_eff[slot] && prev_grp[GIDX_W*slot+:GIDX_W] == index;
     end
   endfunction
 
-  function automatic [VAL_W-1:0] after;
-    input [NUM_GROUPS*CNT_W-1:0] bus;
-    input [GIDX_W-1:0] index;
-    input [NUM_SLOTS*GIDX_W-1:0] slot_index;
-    input [NUM_SLOTS*LEN_W-1:0] field;
+  function automatic que_hit;
+    input integer slot;
+    input [QIDX_W-1:0] index;
     begin
-      after = after_slots(bus, index, slot_index, field, NUM_SLOTS);
+      que_hit = prev_eff[slot] && prev_que[QIDX_W*slot+:QIDX_W] == index;
     end
   endfunction
 
@@ -326,60 +311,83 @@ module bv_commit_returns_formal (
     end
   endfunction
 
-  function automatic [VAL_W-1:0] grp_parts;
-    input [GIDX_W-1:0] index;
-    input integer slots;
-    reg hit;
-    begin
-      grp_parts = cells(count_at(acct_g_res_use, index), 1'b1) +
-          cells(count_at(acct_g_sh_use, index), 1'b1) + cells(count_at(acct_g_hr_use, index), 1'b1);
-      for (int slot = 0; slot < slots; slot++) begin
-        hit = prev_eff[slot] && prev_grp[GIDX_W*slot+:GIDX_W] == index;
-        if (slot < 2) begin
-          grp_parts = grp_parts + slot_parts(slot, hit, prev_gr, prev_gs, prev_gh);
-        end else begin
-          grp_parts = grp_parts - slot_parts(slot, hit, prev_gr, prev_gs, prev_gh);
+  // Counts after the first slots of the batch, for every index, with the sum of the parts next
+  // to them. Step 4 is the count after the whole batch, which every lemma names, and a lane
+  // picks its own by its index. Each step is a wire of its own, so that the step tasks can cut
+  // the step before and take the sums one slot at a time.
+  genvar step;
+
+  generate
+    for (step = 0; step <= NUM_SLOTS; step = step + 1) begin : g_chain
+      reg [NUM_GROUPS*VAL_W-1:0] gr;
+      reg [NUM_GROUPS*VAL_W-1:0] gs;
+      reg [NUM_GROUPS*VAL_W-1:0] gh;
+      reg [NUM_GROUPS*VAL_W-1:0] gp;
+      reg [NUM_QUEUES*VAL_W-1:0] qr;
+      reg [NUM_QUEUES*VAL_W-1:0] qs;
+      reg [NUM_QUEUES*VAL_W-1:0] qp;
+
+      if (step == 0) begin : g_base
+        always @(*) begin
+          for (int index = 0; index < NUM_GROUPS; index++) begin
+            gr[VAL_W*index+:VAL_W] = cells(count_at(acct_g_res_use, GIDX_W'(index)), 1'b1);
+            gs[VAL_W*index+:VAL_W] = cells(count_at(acct_g_sh_use, GIDX_W'(index)), 1'b1);
+            gh[VAL_W*index+:VAL_W] = cells(count_at(acct_g_hr_use, GIDX_W'(index)), 1'b1);
+            gp[VAL_W*index+:VAL_W] = cells(count_at(acct_g_res_use, GIDX_W'(index)), 1'b1) +
+                cells(count_at(acct_g_sh_use, GIDX_W'(index)), 1'b1) +
+                cells(count_at(acct_g_hr_use, GIDX_W'(index)), 1'b1);
+            qr[VAL_W*index+:VAL_W] = cells(count_at(acct_q_res_use, QIDX_W'(index)), 1'b1);
+            qs[VAL_W*index+:VAL_W] = cells(count_at(acct_q_sh_use, QIDX_W'(index)), 1'b1);
+            qp[VAL_W*index+:VAL_W] = cells(count_at(acct_q_res_use, QIDX_W'(index)), 1'b1) +
+                cells(count_at(acct_q_sh_use, QIDX_W'(index)), 1'b1);
+          end
+        end
+      end else begin : g_slot
+        // charges add, returns subtract
+        localparam SLOT = step - 1;
+
+        function automatic [VAL_W-1:0] apply;
+          input [VAL_W-1:0] value;
+          input [VAL_W-1:0] cells_of_slot;
+          begin
+            apply = (SLOT < 2) ? value + cells_of_slot : value - cells_of_slot;
+          end
+        endfunction
+
+        always @(*) begin
+          for (int index = 0; index < NUM_GROUPS; index++) begin
+            gr[VAL_W*index+:VAL_W] = apply(g_chain[step-1].gr[VAL_W*index+:VAL_W],
+                cells(prev_gr[LEN_W*SLOT+:LEN_W], grp_hit(SLOT, GIDX_W'(index))));
+            gs[VAL_W*index+:VAL_W] = apply(g_chain[step-1].gs[VAL_W*index+:VAL_W],
+                cells(prev_gs[LEN_W*SLOT+:LEN_W], grp_hit(SLOT, GIDX_W'(index))));
+            gh[VAL_W*index+:VAL_W] = apply(g_chain[step-1].gh[VAL_W*index+:VAL_W],
+                cells(prev_gh[LEN_W*SLOT+:LEN_W], grp_hit(SLOT, GIDX_W'(index))));
+            gp[VAL_W*index+:VAL_W] = apply(g_chain[step-1].gp[VAL_W*index+:VAL_W],
+                slot_parts(SLOT, grp_hit(SLOT, GIDX_W'(index)), prev_gr, prev_gs, prev_gh));
+            qr[VAL_W*index+:VAL_W] = apply(g_chain[step-1].qr[VAL_W*index+:VAL_W],
+                cells(prev_qr[LEN_W*SLOT+:LEN_W], que_hit(SLOT, QIDX_W'(index))));
+            qs[VAL_W*index+:VAL_W] = apply(g_chain[step-1].qs[VAL_W*index+:VAL_W],
+                cells(prev_qs[LEN_W*SLOT+:LEN_W], que_hit(SLOT, QIDX_W'(index))));
+            qp[VAL_W*index+:VAL_W] = apply(g_chain[step-1].qp[VAL_W*index+:VAL_W],
+                slot_parts(SLOT, que_hit(SLOT, QIDX_W'(index)), prev_qr, prev_qs,
+                {NUM_SLOTS * LEN_W{1'b0}}));
+          end
         end
       end
     end
-  endfunction
+  endgenerate
 
-  function automatic [VAL_W-1:0] que_parts;
-    input [QIDX_W-1:0] index;
-    input integer slots;
-    reg hit;
-    begin
-      que_parts = cells(count_at(acct_q_res_use, index), 1'b1) +
-          cells(count_at(acct_q_sh_use, index), 1'b1);
-      for (int slot = 0; slot < slots; slot++) begin
-        hit = prev_eff[slot] && prev_que[QIDX_W*slot+:QIDX_W] == index;
-        if (slot < 2) begin
-          que_parts = que_parts + slot_parts(slot, hit, prev_qr, prev_qs, {NUM_SLOTS * LEN_W{1'b0}});
-        end else begin
-          que_parts = que_parts - slot_parts(slot, hit, prev_qr, prev_qs, {NUM_SLOTS * LEN_W{1'b0}});
-        end
-      end
-    end
-  endfunction
-
-  // The counts after the batch for every index, so that every lemma names the same terms and
-  // a lane picks its own by its index.
-  reg [NUM_GROUPS*VAL_W-1:0] gr_after;
-  reg [NUM_GROUPS*VAL_W-1:0] gs_after;
-  reg [NUM_GROUPS*VAL_W-1:0] gh_after;
+  wire [NUM_GROUPS*VAL_W-1:0] gr_after = g_chain[NUM_SLOTS].gr;
+  wire [NUM_GROUPS*VAL_W-1:0] gs_after = g_chain[NUM_SLOTS].gs;
+  wire [NUM_GROUPS*VAL_W-1:0] gh_after = g_chain[NUM_SLOTS].gh;
+  wire [NUM_QUEUES*VAL_W-1:0] qr_after = g_chain[NUM_SLOTS].qr;
+  wire [NUM_QUEUES*VAL_W-1:0] qs_after = g_chain[NUM_SLOTS].qs;
   reg [NUM_GROUPS*VAL_W-1:0] gt_after;
-  reg [NUM_QUEUES*VAL_W-1:0] qr_after;
-  reg [NUM_QUEUES*VAL_W-1:0] qs_after;
   reg [NUM_QUEUES*VAL_W-1:0] qt_after;
 
   always @(*) begin
     for (int index = 0; index < NUM_GROUPS; index++) begin
-      gr_after[VAL_W*index+:VAL_W] = after(acct_g_res_use, GIDX_W'(index), prev_grp, prev_gr);
-      gs_after[VAL_W*index+:VAL_W] = after(acct_g_sh_use, GIDX_W'(index), prev_grp, prev_gs);
-      gh_after[VAL_W*index+:VAL_W] = after(acct_g_hr_use, GIDX_W'(index), prev_grp, prev_gh);
       gt_after[VAL_W*index+:VAL_W] = grp_total(GIDX_W'(index));
-      qr_after[VAL_W*index+:VAL_W] = after(acct_q_res_use, QIDX_W'(index), prev_que, prev_qr);
-      qs_after[VAL_W*index+:VAL_W] = after(acct_q_sh_use, QIDX_W'(index), prev_que, prev_qs);
       qt_after[VAL_W*index+:VAL_W] = que_total(QIDX_W'(index));
     end
   end
@@ -392,32 +400,43 @@ module bv_commit_returns_formal (
     end
   endfunction
 
-  // Every total after the batch in S3 is the sum of its parts, for every group and queue. The
-  // sums are taken after each slot in turn, and each step is a task of its own that assumes
-  // the step before, because the whole reordering at once is slow in each solver tried.
+  // every total after the batch in S3 is the sum of its parts, for every group and queue
   reg totals_split;
-  reg [NUM_SLOTS:0] parts_summed;
+  wire [NUM_SLOTS:0] parts_summed;
 
   always @(*) begin
     totals_split = 1'b1;
     for (int index = 0; index < NUM_GROUPS; index++) begin
       totals_split = totals_split &&
-          gt_after[VAL_W*index+:VAL_W] == grp_parts(GIDX_W'(index), NUM_SLOTS) &&
-          qt_after[VAL_W*index+:VAL_W] == que_parts(QIDX_W'(index), NUM_SLOTS);
-    end
-    for (int slots = 0; slots <= NUM_SLOTS; slots++) begin
-      parts_summed[slots] = 1'b1;
-      for (int index = 0; index < NUM_GROUPS; index++) begin
-        parts_summed[slots] = parts_summed[slots] && grp_parts(GIDX_W'(index), slots) ==
-            after_slots(acct_g_res_use, GIDX_W'(index), prev_grp, prev_gr, slots) +
-            after_slots(acct_g_sh_use, GIDX_W'(index), prev_grp, prev_gs, slots) +
-            after_slots(acct_g_hr_use, GIDX_W'(index), prev_grp, prev_gh, slots) &&
-            que_parts(QIDX_W'(index), slots) ==
-            after_slots(acct_q_res_use, QIDX_W'(index), prev_que, prev_qr, slots) +
-            after_slots(acct_q_sh_use, QIDX_W'(index), prev_que, prev_qs, slots);
-      end
+          gt_after[VAL_W*index+:VAL_W] == g_chain[NUM_SLOTS].gp[VAL_W*index+:VAL_W] &&
+          qt_after[VAL_W*index+:VAL_W] == g_chain[NUM_SLOTS].qp[VAL_W*index+:VAL_W];
     end
   end
+
+  function automatic summed;
+    input [NUM_GROUPS*VAL_W-1:0] gr;
+    input [NUM_GROUPS*VAL_W-1:0] gs;
+    input [NUM_GROUPS*VAL_W-1:0] gh;
+    input [NUM_GROUPS*VAL_W-1:0] gp;
+    input [NUM_QUEUES*VAL_W-1:0] qr;
+    input [NUM_QUEUES*VAL_W-1:0] qs;
+    input [NUM_QUEUES*VAL_W-1:0] qp;
+    begin
+      summed = 1'b1;
+      for (int index = 0; index < NUM_GROUPS; index++) begin
+        summed = summed && gp[VAL_W*index+:VAL_W] == gr[VAL_W*index+:VAL_W] +
+            gs[VAL_W*index+:VAL_W] + gh[VAL_W*index+:VAL_W] &&
+            qp[VAL_W*index+:VAL_W] == qr[VAL_W*index+:VAL_W] + qs[VAL_W*index+:VAL_W];
+      end
+    end
+  endfunction
+
+  generate
+    for (step = 0; step <= NUM_SLOTS; step = step + 1) begin : g_summed
+      assign parts_summed[step] = summed(g_chain[step].gr, g_chain[step].gs, g_chain[step].gh,
+          g_chain[step].gp, g_chain[step].qr, g_chain[step].qs, g_chain[step].qp);
+    end
+  endgenerate
 
   // the forwarded counts of every valid lane are the counts after the batch in S3, in the
   // order of the lane terms below
