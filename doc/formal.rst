@@ -44,6 +44,12 @@ a reserve or a limit below its use is covered.
      - the proven contracts of the release decision and the slot totals, the
        split half of the enqueue guarantee and the counter bound proven by
        ``bv_acct_update``
+   * - ``bv_commit_returns_formal``
+     - bv_commit
+     - nothing beyond reset in its helper task. The other tasks assume the
+       helpers, the proven contracts of the release decision and the slot
+       totals, the split and the counter bound of the batch in S3, and the
+       lemmas of the tasks before them.
    * - ``bv_top_formal``
      - bv_top
      - nothing beyond reset. APB accesses, PFC ready and every request and
@@ -266,8 +272,14 @@ Proofs
        the S1 counts fetched right (``fields``), and the S2 and S3 registers
        load their next values (``regs``). That no return is larger than
        the count it leaves, and the contract window of the release decision,
-       are the task ``prove``, which does not finish (see below).
-     - smtbmc yices, k-induction, depth 1, 6 tasks
+       are proven by ``bv_commit_returns``.
+     - smtbmc yices, k-induction, depth 1, 5 tasks
+   * - ``bv_commit_returns``
+     - bv_commit. The counts the release decision forwards lie in the window
+       of its contract, and no return of the next batch is larger than the
+       count it leaves. See Release returns.
+     - smtbmc yices, k-induction, depth 2 for the helpers, and smtbmc
+       bitwuzla, one step, for the other 20 tasks
    * - ``bv_top_lanes.order``
      - bv_top. Every accepted enqueue gets exactly one verdict and every
        accepted release exactly one response, in acceptance order per lane. A
@@ -349,7 +361,8 @@ the counters take at the next edge. ``bv_acct_update`` proves conservation and
 the counter bounds of bv_acct alone, with its S3 inputs free except for the
 batch contract (``formal/bv_acct_update_contract.sv``). ``bv_commit_acct``
 shows that the admission pipeline of bv_commit drives batches that meet it,
-and proves all of it but the returns term. The batch contract holds three
+and proves all of it but the returns term, which ``bv_commit_returns``
+proves. The batch contract holds three
 terms:
 
 - Every effective slot has a nonzero length, its reserve, shared and headroom
@@ -396,11 +409,10 @@ also checked in simulation by ``a_formal_enqueue_split`` and
      - ``bv_adm_rls``
    * - batch contract
      - ``bv_acct_update``
-     - ``bv_commit_acct``, all but the returns term, which ``bv_commit_acct.prove``
-       does not finish, so it is not proven
+     - ``bv_commit_acct``, and ``bv_commit_returns`` for the returns term
    * - contract window of the release decision
      - ``bv_commit_acct``
-     - ``bv_commit_acct.prove``, which does not finish, so it is not proven
+     - ``bv_commit_returns.window``
    * - counter bound of the batch in S3
      - ``bv_commit_acct``
      - ``bv_acct_update.next``
@@ -449,19 +461,126 @@ and ``regs`` assumes the counter bound of the current batch, which ``bv_acct_upd
 proves from the batch contract of this cycle and the ones before, and uses it
 only for the batch of the next cycle.
 
-The task ``prove`` does not finish. It holds the two properties that need the
-count checks of the release decision: every return of the next batch is at
-most the next count it leaves, and the counts the release decision forwards
-lie in its contract window. Split by counter kind, by lane or into the window
-alone, no part finished in 120 s. With the conservation sums in the same
-harness, before the split, yices ran 30 minutes at depth 2 without an answer,
-and bitwuzla at depth 2, yices at depth 1 and abc pdr were stopped after 5 to
-15 minutes. Conservation and the counter bounds are therefore proven of bv_acct
-for every batch that meets the contract, and bv_commit is proven to drive
-batches that meet all of it but the returns term. That term is checked in
-every simulation by ``a_formal_returns_covered``. A next step would prove that
-the counts the release decision forwards equal the next counts, as a lemma of
-its own, and derive the returns term from it.
+The contract window of the release decision, which every task but ``fields``
+and ``regs`` assumes, and the returns term of the next batch are proven by
+``bv_commit_returns``. A single task for both, in this harness, timed out at
+600 s in every ``make formal``. Split by counter kind, by lane or into the
+window alone, no part of it finished in 120 s.
+
+Release returns
+~~~~~~~~~~~~~~~
+
+``bv_commit_returns`` proves the two terms of the release decision that
+``bv_commit_acct`` assumes. The counts bv_adm_rls is given lie in the input
+window of its contract, and no return of the next batch is larger than the
+count it leaves. The harness ``formal/bv_commit_returns_formal.sv`` elaborates
+bv_commit with every request and configuration input free and reset in the
+first cycle only.
+
+Both terms are stated against the count of each group and queue counter after
+the batch in S3. This is the counter plus the charges and less the returns of
+that batch that hit it, taken at 16 bits without wrapping. The harness forms it
+for every index from the counter registers and the S3 registers, slot by slot,
+and a lane picks its own by its index. The release decision forms the same
+count from its S2 count and the slots its match bits name, and it checks a
+length against the total of a group (``GR + GS + GH``) or of a queue
+(``QR + QS``). The proof is a chain of lemmas, one per task, and each task
+assumes only proven contracts and the lemmas of the tasks above it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Assumes
+   * - ``helpers``
+     - For every valid release lane, the S1 prefetch holds the counters of its
+       group and queue. At S2 the five counts (the group total, ``GS``, ``GH``,
+       the queue total and ``QS``) equal the counters, the match bits agree with
+       the group and queue of every effective slot in S3, and with both lanes
+       valid the pair flags and the pair length agree with the lanes. The S1 and
+       S2 fields of a valid lane are well formed.
+     - nothing
+   * - ``forward``
+     - The five counts that bv_adm_rls forms for a valid lane equal the counts
+       after the batch. A total is compared with the total formed the same way
+       from the sum of the counters and the slot lengths.
+     - ``helpers``
+   * - ``totals``
+     - For every group and queue, that total equals the sum of the counters and
+       the parts of the slots that hit it.
+     - batch split of the batch in S3
+   * - ``parts1`` to ``parts4``
+     - After the first one to four slots, the sum of the counters and the slot
+       parts equals the sum of the counts of the parts, for every group and
+       queue. ``parts4`` covers the whole batch.
+     - the step before, whose sums are cut and left free
+   * - ``bounds``
+     - Every count after the batch lies within 0 to ``NUM_CELLS``.
+     - counter bound of the batch in S3
+   * - ``next``
+     - Every group and queue counter loads the low six bits of its count after
+       the batch.
+     - contract of the slot totals
+   * - ``window``
+     - The counts given to bv_adm_rls lie in the input window of its contract.
+     - ``helpers``, ``forward``, ``totals``, ``parts4``, ``bounds`` and the
+       contract of the release decision
+   * - ``ret_gr0`` to ``ret_qs1``
+     - For one lane and one counter kind, a lane that returns takes at most the
+       count after the batch of its counter. Lane 1 adds the return of lane 0
+       when both hit one counter, so the two lane terms of a kind cover the sum.
+     - as ``window``, and ``window``
+   * - ``returns``
+     - The returns term of the batch contract holds for the next batch against
+       the next values of the counters, in the form ``bv_acct_update`` assumes.
+     - as ``window``, and ``window``, ``next`` and the ten lane terms
+
+The helpers are 2-inductive with yices. In that task the outputs of
+bv_adm_enq, the count checks and returns of bv_adm_rls and the slot totals of
+bv_acct are cut and left free, as in ``bv_adm_rooms``, so the helpers hold for
+any decision and any update. Every other task checks one step (``mode prove``,
+depth 1) with bitwuzla. These tasks cut the outputs of bv_adm_rls and assume
+its proven contract in their place, and ``next`` assumes the contract of the
+slot totals. ``window``, the lane tasks and ``returns`` also cut the counts
+after the batch, so that they see them only through the lemmas they assume.
+
+The batch split and the counter bound are facts of the batch in S3. The split
+is shown by ``bv_commit_acct.split`` one cycle earlier, and the bound by
+``bv_acct_update.next`` from the batch contract of this cycle and the ones
+before, whose returns term ``returns`` showed one cycle earlier. The induction
+over the cycles described above therefore carries the two terms as well.
+
+The reordering of a total into the sum of the counts of its parts is the hard
+step for the solvers. As one query over the whole batch it had not finished
+after 69 s of process time with yices when it was stopped. Taken one slot at a
+time with the step before left in place, the four steps took 14 to 130 s each,
+with a wide spread between runs and solvers. With the sums of the step before
+cut and assumed, each step is a reordering of six terms. The cut of the counts
+after the batch in the lane tasks is kept for the same reason. In earlier forms
+without it, ``ret_gr0`` took 7 s of process time in one run and ran out the
+600 s limit in another.
+
+Two faults were put into a copy of the RTL under ``build/`` and run once,
+outside ``make formal``. With the update slots left out of the S1 forwarding of
+the release ``GH`` count in bv_acct, ``helpers`` fails its S2 assertion, in
+induction and in a bounded check from reset at step 5. With bv_adm handing the
+``GH`` returns of the batch in S3 to the ``GS`` forwarding of bv_adm_rls,
+``ret_gs0`` and ``window`` fail their one-step check. No bounded run from reset
+was made of the second fault.
+
+The twins in ``bv_formal_commit_props`` state the helpers of the release lanes,
+the forwarded counts, the window and the lane terms at every build size. The
+larger builds saturate a count above 256 at S1, so the twins take the S2 count
+as the saturated sum of the counters and the forwarded count as the count after
+the batch less what saturation took off. The bounds, the loads of the counters
+and the returns term have their twins in ``a_formal_counts_bounded``,
+``a_formal_counts_follow`` and ``a_formal_returns_covered``. The twins are
+compiled into the top-level test builds only, not into the unit builds of
+``dv/unit/commit``. With them compiled in, ``test_config_traffic`` passed in
+its ``sizes`` run on the all-minimum build. On the copy of the RTL with the
+first fault, the same run failed on ``a_formal_release_counts`` at 878 ns,
+before any other check.
 
 Enqueue decision
 ~~~~~~~~~~~~~~~~
@@ -777,6 +896,11 @@ compiled into every top-level Verilator test build.
      - ``a_formal_returns_covered``, ``a_formal_release_rejected_whole``,
        ``a_formal_drop_charges_nothing``, and for the enqueue lanes of the
        batch split ``a_formal_enqueue_split``
+   * - ``bv_commit_returns``
+     - ``bv_formal_commit_props``, bv_commit
+     - ``a_formal_release_fetch``, ``a_formal_release_counts``,
+       ``a_formal_release_forward``, ``a_formal_release_window``,
+       ``a_formal_release_returns``
    * - ``bv_adm_rooms``
      - ``bv_formal_rooms_props``, bv_commit
      - ``a_formal_rooms_lanes``, ``a_formal_rooms_pools``,
@@ -788,8 +912,8 @@ compiled into every top-level Verilator test build.
        ``a_ready_held``
 
 The simulation twins keep every request in flight rather than one picked
-request. The helper assertions, the contracts of the leaf and decision
-blocks, the operand window of ``bv_adm_enq_window``, and the release lanes,
+request. The helper assertions other than those of the release lanes, the
+contracts of the leaf and decision blocks, the operand window of ``bv_adm_enq_window``, and the release lanes,
 port fields and reset term of the batch contract have no concurrent twin.
 
 Results
@@ -797,7 +921,7 @@ Results
 
 In the ``.ci/run`` of the released version, on two cores, ``make formal`` took
 1,226 s. Every proof passed except ``bv_commit_acct.prove``, which timed out
-at 600 s as listed. The tables below come from earlier runs, as each
+at 600 s as listed. That task has since been replaced by ``bv_commit_returns``. The tables below come from earlier runs, as each
 introduction says, and give the process time of each proof.
 
 The figures of the first table, except those of ``bv_adm_enq`` and ``bv_adm_rooms``,
@@ -958,7 +1082,7 @@ passing tasks used 219 s of process time together.
      - PASS
      - 5
      - 7
-   * - ``bv_commit_acct.prove``
+   * - ``bv_commit_acct.prove``, since removed
      - time-out
      - not reported
      - 600
@@ -967,6 +1091,105 @@ The largest ``bv_acct_update`` tasks are the five group and queue counter
 matches, at 23 to 28 s of process time each, and the port match at 13 s. Every
 other task takes 8 s or less.
 
+The ``bv_commit_returns`` rows come from one run of ``make -f formal/formal.mk
+-j2`` with the targets of its 21 tasks only, on the same shared machine at a
+load average near 35. They used 216 s of process time together and 275 s of
+wall time. The five ``bv_commit_acct`` tasks above were run again on the
+harness without ``prove``, in a run of the same kind, and passed with 43 s of
+process time together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Process time (s)
+     - Wall time (s)
+   * - ``bv_commit_returns.helpers``
+     - PASS
+     - 8
+     - 36
+   * - ``bv_commit_returns.forward``
+     - PASS
+     - 18
+     - 80
+   * - ``bv_commit_returns.totals``
+     - PASS
+     - 8
+     - 36
+   * - ``bv_commit_returns.parts1``
+     - PASS
+     - 17
+     - 49
+   * - ``bv_commit_returns.parts2``
+     - PASS
+     - 3
+     - 12
+   * - ``bv_commit_returns.parts3``
+     - PASS
+     - 4
+     - 12
+   * - ``bv_commit_returns.parts4``
+     - PASS
+     - 4
+     - 12
+   * - ``bv_commit_returns.bounds``
+     - PASS
+     - 4
+     - 8
+   * - ``bv_commit_returns.next``
+     - PASS
+     - 51
+     - 93
+   * - ``bv_commit_returns.window``
+     - PASS
+     - 3
+     - 8
+   * - ``bv_commit_returns.ret_gr0``
+     - PASS
+     - 5
+     - 11
+   * - ``bv_commit_returns.ret_gr1``
+     - PASS
+     - 39
+     - 68
+   * - ``bv_commit_returns.ret_gs0``
+     - PASS
+     - 5
+     - 12
+   * - ``bv_commit_returns.ret_gs1``
+     - PASS
+     - 5
+     - 12
+   * - ``bv_commit_returns.ret_gh0``
+     - PASS
+     - 5
+     - 11
+   * - ``bv_commit_returns.ret_gh1``
+     - PASS
+     - 5
+     - 13
+   * - ``bv_commit_returns.ret_qr0``
+     - PASS
+     - 5
+     - 13
+   * - ``bv_commit_returns.ret_qr1``
+     - PASS
+     - 10
+     - 21
+   * - ``bv_commit_returns.ret_qs0``
+     - PASS
+     - 6
+     - 12
+   * - ``bv_commit_returns.ret_qs1``
+     - PASS
+     - 5
+     - 11
+   * - ``bv_commit_returns.returns``
+     - PASS
+     - 6
+     - 11
+
 The ``bv_adm_rooms`` rows come from a run of only its four tasks, with
 ``make -j2`` at a load average near 17. They used 77 s of process time together
 and 55 s of wall time.
@@ -974,14 +1197,6 @@ and 55 s of wall time.
 Known issues
 ------------
 
-- ``bv_commit_acct.prove`` ends in a time-out, so that no return of a batch
-  from bv_commit is larger than the count it leaves is not proven, nor the
-  contract window of the release decision. Conservation and the absence of
-  underflow are proven of bv_acct by ``bv_acct_update`` for batches that meet
-  the batch contract, so in the commit path they rest on that unproven term.
-  The task is listed in ``FORMAL_KNOWN`` of ``formal/formal.mk``, runs in
-  every ``make formal`` and is reported there, and its result does not fail
-  the target.
 - The charge half of the enqueue guarantee is proven against the forwarded
   rooms (``bv_adm_enq.fits``) and the rooms against counts taken without
   wrapping (``bv_adm_rooms``). That no counter wraps rests on the counter bounds,
