@@ -9,7 +9,7 @@ ACCT_TASKS := match_qs match_gs match_qr match_gr match_gh match_ports next matc
 # longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
 	bv_adm_enq.lane1 \
-	$(addprefix bv_commit_returns.,next window parts3 parts4 parts2 returns forward parts1) \
+	$(addprefix bv_commit_returns.,next ret_gr1 forward parts1) \
 	bv_commit_acct.stage2 \
 	bv_top_lanes.order \
 	bv_top_lanes.ready \
@@ -44,8 +44,8 @@ FORMAL_PROOFS := \
 	bv_commit_acct.split \
 	bv_commit_acct.fields \
 	bv_commit_acct.regs \
-	$(addprefix bv_commit_returns.,helpers totals bounds) \
-	$(addprefix bv_commit_returns.ret_,gr0 gr1 gs0 gs1 gh0 gh1 qr0 qr1 qs0 qs1)
+	$(addprefix bv_commit_returns.,helpers totals bounds window returns parts2 parts3 parts4) \
+	$(addprefix bv_commit_returns.ret_,gr0 gs0 gs1 gh0 gh1 qr0 qr1 qs0 qs1)
 
 # proofs that do not finish yet, each listed with its reason in the README's
 # known issues; they run and report, and their result does not fail the target
