@@ -26,7 +26,7 @@ module bv_commit_returns_formal (
   localparam C_TOTALS = 7;
   localparam C_PARTS = 8;
 
-  // the lane and counter kind of a C_FORWARD or C_LANE task
+  // the lane and counter kind of a C_LANE task, and the slot step of a C_PARTS task in KIND
   parameter LANE = 0;
   parameter KIND = 0;
   localparam NUM_KINDS = 5;
