@@ -75,6 +75,11 @@ a reserve or a limit below its use is covered.
        contracts of bv_adm_enq, the operand rooms and the slot totals, the
        window of ``window`` and the counter bound of the cycle before (see
        Enqueue guarantee)
+   * - ``bv_commit_bmc_formal``
+     - bv_commit
+     - both halves of the enqueue guarantee, the proven contract of the release
+       decision, the ingress half of the configuration rule and the counter
+       bound of the cycle before (see Bounded returns)
 
 The configuration rule is stated on the counts the harness can see. In every
 cycle, the sum over the groups of ``max(reserve, GR)``, plus
@@ -332,6 +337,23 @@ Proofs
      - every update slot of bv_acct carries the whole change of the counter it
        targets.
      - smtbmc yices, one step
+   * - ``bv_commit_enq.window``
+     - bv_commit. bv_adm_enq is given operands inside its contract window.
+     - smtbmc yices, k-induction, depth 2
+   * - ``bv_commit_enq.split``, ``.carried``
+     - bv_commit. The split half of the enqueue guarantee, and the pool use
+       carried for the statement of ``bv_adm_rooms`` does not wrap. See
+       Enqueue guarantee.
+     - smtbmc yices, k-induction, depth 1
+   * - ``bv_commit_enq.pools``, ``.gr``, ``.gh``, ``.qr``
+     - bv_commit. The charge half of the enqueue guarantee, one counter kind
+       per task.
+     - smtbmc bitwuzla, k-induction, depth 1
+   * - ``bv_commit_bmc.gr``, ``.gs``, ``.gh``, ``.qr``, ``.qs``, ``.domain``
+     - bv_commit from reset. No return of a batch exceeds the count it leaves,
+       one counter kind per task, and the release decision is given counts in
+       its contract window. See Bounded returns.
+     - btormc, bounded, depth 6 (gs, gh, qr, qs) or 5 (gr, domain)
 
 A proof of combinational logic runs as a one-step check. The harness has no
 state, so the step covers every input value and the check is complete.
@@ -829,8 +851,8 @@ rests on the bounds of the cycles before t, and the bound of cycle t rests on
 the batch contract, the charge half and the configuration rule of cycle t and
 the cycles before. Both hold in the reset cycle, where the batch in S3 is
 empty, so both hold in every cycle up to the first in which the batch contract
-or the rule fails. The batch contract is proven by ``bv_commit_acct`` except
-its returns term, which is the gap left (see Known issues).
+or the rule fails. The batch contract is discharged as the assumption table
+above gives.
 
 Every task is 1-inductive, except ``window``, which is 2-inductive. A single
 task over all five counter kinds was stopped after 7 minutes of wall time at a
@@ -839,6 +861,61 @@ Without the assumed bound, the induction step of ``gr`` fails. With the ``GR``
 part of each enqueue lane's S3 register loaded from its ``GH`` part, in a copy
 of the RTL under ``build/``, ``gr`` run as a bounded check from reset fails at
 step 4.
+
+Bounded returns
+~~~~~~~~~~~~~~~
+
+``bv_commit_bmc`` checks the returns term of the batch contract and the
+contract window of the release decision in every cycle of a run from reset, up
+to a bound. Its harness ``formal/bv_commit_bmc_formal.sv`` elaborates
+bv_commit with every request and configuration input free and reset in the
+first cycle only. bv_adm_enq is cut, and its outputs are bound by the two
+halves of the enqueue guarantee alone. bv_adm_rls is cut and its proven
+contract is assumed in its place. The harness also assumes the ingress half of
+the configuration rule, stated on the counts of the bank, and the counter
+bound of the cycle before, registered as in Enqueue guarantee.
+
+Each of these assumptions rests on the returns and the window of the cycles
+before the one checked, never on those of the same cycle. In a run where a
+return first exceeds its count, or a count first leaves the window, in cycle
+t, every assumption still holds up to cycle t, so the check finds that cycle.
+The tasks ``gr``, ``gs``, ``gh``, ``qr`` and ``qs`` each check the returns
+that hit one kind of counter, which together make the returns term, and
+``domain`` checks the window. Each task assumes the other terms only through
+the cycles before, so together the tasks find the first failure of any term
+within the smallest depth they reach, and a task of larger depth covers its
+own term one cycle further.
+
+The depth that lets a counter fill to its limit and drain again follows from
+the formal size. Under the configuration rule no counter exceeds
+``NUM_CELLS`` = 32, which a 6-bit counter holds. A packet is 1 to 63 cells long
+and two enqueues and two releases are accepted per cycle, so one cycle of
+enqueues fills any counter to 32 and one cycle of releases drains it. A batch
+accepted at S0 in cycle n is in S3, where the term is checked, in cycle n + 3,
+and is counted from cycle n + 4. With reset in cycle 0, a fill in cycle 1, a
+drain in cycle 2 and one more release in cycle 3, the last check falls in
+cycle 6, so the run needs 7 cycles (SymbiYosys depth 7). With packets of one
+cell the fill and the drain take 16 cycles each, and the same sequence needs
+1 + 16 + 16 + 1 + 3 = 37 cycles.
+
+The check falls short of both. ``gs``, ``gh``, ``qr`` and ``qs`` pass at depth
+6 and ``gr`` and ``domain`` at depth 5. Every term therefore holds through
+cycle 4, the first cycle in which a batch accepted after reset reaches S3, so
+there a release is checked only against counters that no batch has charged.
+The returns of ``GS``, ``GH``, ``QR`` and ``QS`` hold through cycle 5 as well,
+where a drain meets the counts of a fill accepted one cycle before it. No
+release is checked after a drain. At depth 6, ``gr`` and ``domain`` were each
+stopped after 600 s of process time without a result for cycle 5. As one task,
+the whole returns term did not get past cycle 5 in 75 s of process time with
+btormc, nor in about 2 minutes with abc bmc3. These runs shared eight cores at
+a load average near 45.
+
+Two faults were put into a copy of the RTL under ``build/`` and run once,
+outside ``make formal``. With the group match of the release lanes comparing
+only the port bits, ``gs`` fails at step 5. With the ``GH`` count of a release
+lane fetched from the ``GS`` counter, ``gh`` still passes at depth 6. The
+fetched counts stay zero until a batch is counted in cycle 5, so this fault
+needs a release accepted in cycle 3 or later, which reaches S3 in cycle 6.
 
 Request lanes
 ~~~~~~~~~~~~~
@@ -905,6 +982,15 @@ compiled into every top-level Verilator test build.
      - ``bv_formal_rooms_props``, bv_commit
      - ``a_formal_rooms_lanes``, ``a_formal_rooms_pools``,
        ``a_formal_rooms_pairs``
+   * - ``bv_adm_enq_window``, ``bv_commit_enq.window``
+     - ``bv_formal_enq_props``, bv_commit
+     - ``a_formal_enq_window``
+   * - ``bv_commit_enq``, the other tasks
+     - ``bv_formal_commit_props``, bv_commit
+     - ``a_formal_enqueue_split``, ``a_formal_enqueue_fits``
+   * - ``bv_commit_bmc``
+     - ``bv_formal_commit_props``, bv_commit
+     - ``a_formal_returns_covered``
    * - ``bv_top_lanes``
      - ``bv_formal_lane_props``, bv_top, one instance per lane
      - ``a_answer_has_request``, ``a_in_flight_window``,
@@ -913,8 +999,14 @@ compiled into every top-level Verilator test build.
 
 The simulation twins keep every request in flight rather than one picked
 request. The helper assertions other than those of the release lanes, the
-contracts of the leaf and decision blocks, the operand window of ``bv_adm_enq_window``, and the release lanes,
-port fields and reset term of the batch contract have no concurrent twin.
+contracts of the leaf and decision blocks, and the release lanes, port fields
+and reset term of the batch contract have no concurrent twin.
+``bv_commit_enq.carried`` is a helper of this kind, and ``bv_commit_bmc.domain``
+checks the window of a decision-block contract, so neither has a twin.
+``a_formal_enq_window`` checks the window at every build size, because the
+saturation window of bv_adm_operands (-128 to 256) does not depend on the size.
+With it compiled in, ``test_config_traffic`` passed in its ``sizes`` runs on
+the all-minimum and default builds.
 
 Results
 -------
@@ -1194,11 +1286,77 @@ The ``bv_adm_rooms`` rows come from a run of only its four tasks, with
 ``make -j2`` at a load average near 17. They used 77 s of process time together
 and 55 s of wall time.
 
+The ``bv_commit_enq`` and ``bv_commit_bmc`` rows come from runs of
+``make -f formal/formal.mk`` with only those targets as goals, at most three
+proofs at once, on the same shared machine at a load average near 45, so the
+wall times are several times the process times. The ``gh`` and ``qr`` rows of
+``bv_commit_enq`` come from an earlier run of the same files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Process time (s)
+     - Wall time (s)
+   * - ``bv_commit_enq.window``
+     - PASS
+     - 2
+     - 12
+   * - ``bv_commit_enq.split``
+     - PASS
+     - 3
+     - 15
+   * - ``bv_commit_enq.carried``
+     - PASS
+     - 4
+     - 20
+   * - ``bv_commit_enq.pools``
+     - PASS
+     - 7
+     - 26
+   * - ``bv_commit_enq.gr``
+     - PASS
+     - 99
+     - 334
+   * - ``bv_commit_enq.gh``
+     - PASS
+     - 86
+     - 321
+   * - ``bv_commit_enq.qr``
+     - PASS
+     - 61
+     - 203
+   * - ``bv_commit_bmc.gs``, depth 6
+     - PASS
+     - 11
+     - 34
+   * - ``bv_commit_bmc.gh``, depth 6
+     - PASS
+     - 11
+     - 32
+   * - ``bv_commit_bmc.qs``, depth 6
+     - PASS
+     - 10
+     - 32
+   * - ``bv_commit_bmc.qr``, depth 6
+     - PASS
+     - 49
+     - 155
+   * - ``bv_commit_bmc.gr``, depth 5
+     - PASS
+     - 6
+     - 19
+   * - ``bv_commit_bmc.domain``, depth 5
+     - PASS
+     - 7
+     - 19
+
 Known issues
 ------------
 
-- The charge half of the enqueue guarantee is proven against the forwarded
-  rooms (``bv_adm_enq.fits``) and the rooms against counts taken without
-  wrapping (``bv_adm_rooms``). That no counter wraps rests on the counter bounds,
-  which are proven only for batches that meet the batch contract, so
-  ``bv_acct_update`` still assumes the charge half (see Operand rooms).
+- ``bv_commit_bmc`` reaches depth 6 for four counter kinds and depth 5 for
+  ``GR`` and the window of the release decision, short of the depth of 7 that
+  a fill to the limit and a drain need (37 with packets of one cell). The
+  terms it checks are discharged without bound as the assumption table gives.
+  See Bounded returns.
