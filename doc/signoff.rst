@@ -167,12 +167,11 @@ the netlist that is timed. ``SYNTH_KEEP_MODULES`` instead sets
 ``keep_hierarchy`` on named modules within the flat script. After the flat run
 ``make synth`` therefore runs the flow's synthesis script a second time on the
 same canonical design, into ``build/syn/units/default/``, with
-``SYNTH_KEEP_MODULES`` set to the modules of ``u_commit``, ``u_csr``, ``u_pfc``,
-``u_ecn``, ``u_stat`` and ``u_pwr``. The modules are found by instance name
-inside yosys, because their names carry the build suffix of slang. Everything
-below a unit is flattened into it, and the logic left in ``bv_top`` (reset
-synchronizer, request lanes and their credits, verdict and response FIFOs) is
-counted as its own.
+``SYNTH_KEEP_MODULES`` set to the modules of ``u_lanes``, ``u_commit``,
+``u_csr``, ``u_pfc``, ``u_ecn``, ``u_stat`` and ``u_pwr``. The modules are found
+by instance name inside yosys, because their names carry the build suffix of
+slang. Everything below a unit is flattened into it, and the logic left in
+``bv_top`` (the reset synchronizer and the port packing) is counted as its own.
 The counts come from ``stat`` with the WC libraries and are written to
 ``synth_units.rpt`` beside the cell count of the flat netlist. The target fails
 if that report is missing, if a unit is not found, or if a unit still holds a

@@ -25,7 +25,7 @@ flow=(make -f "${FLOW_HOME:?}/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
 # unit cell counts: the flow's synthesis script again, with SYNTH_KEEP_MODULES on the units and
 # its own folders, so the timed flat netlist is left alone. module names carry a $, which make
 # would expand, so they are looked up and set inside yosys.
-units=(u_commit u_csr u_pfc u_ecn u_stat u_pwr)
+units=(u_lanes u_commit u_csr u_pfc u_ecn u_stat u_pwr)
 
 unit_report() {
   local out=$work/units/$build
