@@ -1873,14 +1873,24 @@ release and must read 0, and ``c_count_after_release`` counts clock edges
 after it and must be above 0. ``make coverage`` fails on every data file in
 which either is wrong or missing.
 
+The coverage builds add ``-fno-split``. With Verilator's split optimization,
+the body of a function called from a continuous assignment, and some
+combinational ``always`` blocks with a loop, count only at their first
+evaluation at time zero, which the zeroing then removes. A reduced case
+counted such a function once in ten cycles with the optimization and in every
+cycle without it. On the all-minimum build, ``test_apb_map`` and
+``test_directed[reasons_and_errors]`` reached 20 more line points with
+``-fno-split`` and left every other point as it was. ``test_statistics`` took
+8.3 s with it and 7.6 s without, in one run each.
+
 The commit-path unit testbench is built without coverage, so it has no counts
 to zero and adds nothing to the figures.
 
 Coverage costs little simulation time, because the Python testbench sets the
-pace. The 450,000-cycle instantaneous marking sweep, then one test, took
-777 s with coverage and 706 s without (1.10 times), both run side by side on
-one shared machine. Short tests were 1.1 to 1.4 times slower under the same load. The
-build times with and without coverage have not been compared under equal
+pace. The 450,000-cycle instantaneous marking sweep, then one test, took 777 s
+with coverage and 706 s without (1.10 times), both run side by side on one
+shared machine. Short tests were 1.1 to 1.4 times slower under the same load.
+The build times with and without coverage have not been compared under equal
 load.
 
 Measures
@@ -2114,60 +2124,77 @@ own. A cover point is hit when any of its points was hit.
 Results
 ~~~~~~~
 
-The figures below come from the ``make test`` and ``make coverage`` of one
-``.ci/run`` on two cores, in which all 162 tests passed and 96 top-level test
-runs left coverage data.
+The figures below come from one run of the whole suite
+(``python3 -m pytest -n 4 dv``) on the committed tree before
+``test_top_saturation.py`` and ``-fno-split`` were added, followed by
+``make coverage`` on its data. All 162 tests passed, 96 top-level test runs
+left coverage data, and ``make coverage`` passed. The figures are provisional
+until a run of the whole suite with both.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Build
      - Lines
      - Branches
-   * - ``commit``
-     - 222 of 222 (100%)
-     - 163 of 163 (100%)
-   * - ``common``
-     - 27 of 27 (100%)
-     - 41 of 41 (100%)
-   * - ``csr``
-     - 191 of 191 (100%)
-     - 117 of 117 (100%)
-   * - ``ecn``
-     - 50 of 50 (100%)
-     - 43 of 43 (100%)
-   * - ``pfc``
-     - 11 of 11 (100%)
-     - 17 of 17 (100%)
-   * - ``pwr``
-     - 3 of 3 (100%)
-     - 6 of 6 (100%)
-   * - ``stat``
-     - 28 of 28 (100%)
-     - 47 of 47 (100%)
-   * - ``top``
-     - 23 of 23 (100%)
-     - 12 of 12 (100%)
-   * - total
-     - 555 of 555 (100%)
-     - 446 of 446 (100%)
-   * - total without exclusions
-     - 555 of 555 (100%)
-     - 446 of 450 (99.1%)
+   * - default
+     - 282 of 302 (93.4%)
+     - 364 of 368 (98.9%)
+   * - min
+     - 280 of 300 (93.3%)
+     - 362 of 366 (98.9%)
+   * - max
+     - 282 of 302 (93.4%)
+     - 362 of 368 (98.4%)
+   * - all builds
+     - 726 of 786 (92.4%)
+     - 930 of 944 (98.5%)
 
-Every one of the 43 cover points was hit, each in every instance it is bound
-in.
+Every one of the 43 cover points was hit. ``c_four_ops_one_flow`` and
+``c_reset_under_load`` were hit in the default and all-minimum builds but not
+in the all-maximum build.
 
-.. list-table:: Exclusions
+.. list-table:: Points not reached
    :header-rows: 1
 
    * - Code
-     - Arms
+     - Points
      - Reason
    * - saturation of ``HDRM_OVF_COUNT``, ``REL_ERR_COUNT`` and
-       ``MALFORMED_COUNT`` in ``bv_csr``
-     - 3
-     - 2^32 events at up to four per cycle, about 10^9 cycles
-   * - saturation of the statistics write-back in ``bv_stat``
-     - 1
-     - 2^32 events at up to two per cycle, about 2 x 10^9 cycles
+       ``MALFORMED_COUNT`` in ``bv_csr``, and of the statistics write-back in
+       ``bv_stat``
+     - 12 branch points, 4 in each build
+     - ``test_top_saturation.py`` was not in the measured tree. It runs on
+       the default and all-minimum builds, so the 4 points of the
+       all-maximum build will stay unreached.
+   * - forward of a written bank word in ``bv_stat`` (``if (fwd_next)`` and
+       the ``fwd_hit`` select of ``wb_base``)
+     - 2 branch points of the all-maximum build
+     - ``test_stat_flush`` runs on the all-minimum and default builds only
+   * - bodies of functions called from continuous assignments in ``bv_acct``,
+       ``bv_adm_enq``, ``bv_adm_fwd``, ``bv_adm_grp``, ``bv_adm_que`` and
+       ``bv_adm_ret``, and the combinational ``always`` blocks with a loop in
+       ``bv_adm_enq``, ``bv_csr_cfg`` and ``bv_pfc``
+     - 60 line points, 20 in each build
+     - the split optimization counted them only at time zero, before the
+       zeroing. The builds now use ``-fno-split``, with which the two tests
+       named under Collection reached all 20 points of the all-minimum build.
+
+The previous script on the same 96 data files gives 437 of 553 lines (79.0%),
+442 of 442 branches with the 4 saturation arms excluded (446 with them), and
+43 of 43 cover points. Before the zeroing at reset, the same script gave
+555 of 555 lines and 446 of 446 branches. The figures differ for these
+reasons:
+
+* The blocks of the last row above were counted as hit from time zero before
+  the zeroing. The previous script counted every source line of a block, so
+  the multi-line function bodies weigh more in its line figure.
+* ``verilator_coverage`` counts every point of every module specialization
+  and build, while the previous script merged the points of one source line
+  over specializations, builds and instances. The totals are therefore larger
+  (786 line and 944 branch points against 553 lines and 446 arms), and a
+  point must be reached in its own build.
+* The arms of an ``if``-``else if`` chain and the ``case`` items are points
+  of type ``line`` for the tool, while the previous script counted them as
+  branch arms.
+* The saturation arms are no longer excluded.

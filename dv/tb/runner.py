@@ -53,7 +53,9 @@ def make_options():
 
 # every test leaves line, branch and cover-point counts for make coverage, unless BV_COVERAGE=0
 COVERAGE = os.environ.get("BV_COVERAGE", "1") != "0"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# -fno-split because the split optimization counts a function called from a continuous assignment, and some
+# combinational blocks, only at their first evaluation at time zero, before the counts are zeroed at reset
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "-fno-split"]
 COVERAGE_ROOT = Path(os.environ.get("BV_COVERAGE_ROOT", ROOT / "build" / "coverage"))
 # zeroes the counts at the first reset release and leaves the proof of it in every data file
 COVERAGE_HOOK = ROOT / "dv" / "tb" / "bv_cov_zero.sv"
