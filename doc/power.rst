@@ -57,19 +57,22 @@ Ports
    * - ``top_enq_accept``, ``top_rel_accept``
      - in
      - 2
-     - bv_top, a request lane takes a request (valid and ready)
+     - bv_lanes (``lanes_enq_accept``, ``lanes_rel_accept``), a request lane
+       takes a request (valid and ready)
    * - ``top_enq_ready``, ``top_rel_ready``
      - in
      - 2
-     - bv_top, the registered request readies
+     - bv_lanes (``lanes_enq_ready``, ``lanes_rel_ready``), the registered
+       request readies
    * - ``top_vrd_taken``, ``top_rsp_taken``
      - in
      - 2
-     - bv_top, a verdict or response leaves its FIFO
+     - bv_lanes (``lanes_vrd_taken``, ``lanes_rsp_taken``), a verdict or
+       response leaves its FIFO
    * - ``top_enq_valid_s0``, ``top_rel_valid_s0``
      - in
      - 2
-     - bv_top, the S0 valids
+     - bv_lanes (``lanes_enq_valid_s0``, ``lanes_rel_valid_s0``), the S0 valids
    * - ``adm_enq_valid_s1``, ``adm_rel_valid_s1``, ``adm_enq_valid_s2``,
        ``adm_rel_valid_s2``
      - in
@@ -172,8 +175,9 @@ the release, because the flag starts at a random value too.
      - ``csr_stat_req`` is high
    * - ``pwr_force``
      - 1
-     - entries, head and pointers of the bv_top FIFOs, with the terms under
-       Enable terms inside bv_fifo
+     - entries, head and pointers of the bv_lanes FIFOs and every gate of
+       bv_csr and bv_pfc, each beside the terms the unit forms itself (see
+       Enables inside the units)
      - only the force and reset terms apply
    * - ``pwr_enq_s0_en``, ``pwr_rel_s0_en``
      - 2
@@ -234,10 +238,10 @@ indices decode to zero) only add enabled cycles. A port total is enabled with
 any set of its own port, because group ``g`` and queue ``q`` belong to port
 ``g / NUM_PRIOS`` and ``q / NUM_PRIOS``.
 
-Every input except the accepts and transfers of bv_top is a register: the S1,
-S2 and S3 outputs of bv_adm, ``csr_commit``, ``csr_stat_req``,
+Every input except the accepts and transfers of bv_lanes is a register: the
+S1, S2 and S3 outputs of bv_adm, ``csr_commit``, ``csr_stat_req``,
 ``csr_stat_index`` and ``cfg_cg_force`` of bv_csr, the S0 valids and readies of
-bv_top, ``pfc_xoff`` and ``ecn_mark_queue_s5`` (the S5 queue register of
+bv_lanes, ``pfc_xoff`` and ``ecn_mark_queue_s5`` (the S5 queue register of
 bv_ecn). An accept is a request valid at a chip input ANDed with the registered
 ready, and a transfer is an output ready ANDed with the FIFO's head valid. They
 are the load conditions of the S0 and credit registers, and they reach the gate
@@ -252,12 +256,13 @@ Enables inside the units
 
 bv_pwr forms every enable that follows the traffic of another unit. An enable
 that follows only a unit's own registers, or a short decode of its own inputs,
-is formed inside that unit and ORed there with ``cfg_cg_force`` and with a
-reset term. As in bv_pwr, the term is ``rst_n`` low or a flag that is low from
-reset to the first edge after release, and bv_csr and bv_pfc keep a flag of
-their own. bv_csr holds ``cfg_cg_force`` itself, and bv_pfc and bv_stat take it
-as an input. bv_stat passes it to the gates inside its bank, and its other
-gates receive enables from bv_pwr, which already carry both terms.
+is formed inside that unit and ORed there with the force and reset terms.
+bv_csr, bv_pfc and the FIFOs of bv_lanes take both terms as ``pwr_force`` from
+bv_pwr, so the flag of bv_pwr is the only reset flag behind the clock enables
+of the block. bv_csr holds ``cfg_cg_force`` and passes it to bv_pwr. bv_stat
+takes ``cfg_cg_force`` as an input and passes it to the gates inside its bank,
+which need no reset term, and its other gates receive enables from bv_pwr,
+which already carry both terms.
 
 Enable terms inside bv_csr
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,7 +378,7 @@ its own gate.
 The entry enable leaves out the bypass into the head, which depends on
 ``rd_en``, so a bypassed write also opens the entry under the pointer. The
 writes are ``adm_vrd_valid_s3`` and ``ecn_rsp_valid_s5``, both registers, and
-``rd_en`` is the transfer of bv_top.
+``rd_en`` is the output transfer of the lane.
 
 Gated register groups
 ---------------------
@@ -513,35 +518,35 @@ Measurement. A dash marks a group that a build does not have.
      - 1
      - 954, 1299, 1674, 2106
    * - S0 payload of an enqueue lane
-     - ``g_enq[l].u_s0_gate``
+     - ``u_lanes.g_enq[l].u_lane.u_s0_gate``
      - 2
      - 34, 34, 34, 34
    * - S0 payload of a release lane
-     - ``g_rel[l].u_s0_gate``
+     - ``u_lanes.g_rel[l].u_lane.u_s0_gate``
      - 2
      - 35, 35, 35, 35
    * - credit count and ready of an enqueue lane
-     - ``g_enq[l].u_credit.u_gate``
+     - ``u_lanes.g_enq[l].u_lane.u_credit.u_gate``
      - 2
      - 4, 4, 4, 4
    * - credit count and ready of a release lane
-     - ``g_rel[l].u_credit.u_gate``
+     - ``u_lanes.g_rel[l].u_lane.u_credit.u_gate``
      - 2
      - 5, 5, 5, 5
    * - verdict FIFO entry
-     - ``g_enq[l].u_vrd_fifo.g_slot[e].u_gate``
+     - ``u_lanes.g_enq[l].u_lane.u_fifo.g_slot[e].u_gate``
      - 10
      - 20, 20, 20, 20
    * - verdict FIFO head, pointers and count
-     - ``g_enq[l].u_vrd_fifo.u_ctrl_gate``
+     - ``u_lanes.g_enq[l].u_lane.u_fifo.u_ctrl_gate``
      - 2
      - 30, 30, 30, 30
    * - response FIFO entry
-     - ``g_rel[l].u_rsp_fifo.g_slot[e].u_gate``
+     - ``u_lanes.g_rel[l].u_lane.u_fifo.g_slot[e].u_gate``
      - 14
      - 19, 19, 19, 19
    * - response FIFO head, pointers and count
-     - ``g_rel[l].u_rsp_fifo.u_ctrl_gate``
+     - ``u_lanes.g_rel[l].u_lane.u_fifo.u_ctrl_gate``
      - 2
      - 29, 29, 29, 29
    * - S1 of an enqueue lane
@@ -635,17 +640,14 @@ The following registers stay on ``clk``.
    * - bv_stat
      - sweep flag, flush pointer
      - ``1 + STAT_IDX_W``
-   * - bv_pfc
-     - reset flag
-     - 1
    * - bv_csr
-     - access state, commit pulse, reset flag
-     - 4
+     - access state, commit pulse
+     - 3
    * - bv_pwr
      - reset flag, commit delay, lane valids and compare candidates at S4 and
        S5
      - 11
-   * - bv_top
+   * - bv_lanes
      - S0 valid of each request lane
      - 4
    * - bv_commit
@@ -662,12 +664,12 @@ stage as well as that of the stage before, which would keep the gate of the
 whole lane stage open for twice as many cycles to save one or two flops. The
 reset synchronizer has to see every edge to release the reset.
 
-The reset flags drive the reset term and cannot sit behind the gates they hold
-open. The flush pointer steps in every cycle without an APB read, and the sweep
-flag opens the bank gate. The access state and the commit pulse of bv_csr form
-the APB response path and are loaded in every access. No register of bv_pfc
-follows the free pool on ``clk``, because the XOFF state and pending bits are
-behind the state gates above.
+The reset flag of bv_pwr drives the reset term and cannot sit behind the gates
+it holds open. The flush pointer steps in every cycle without an APB read, and
+the sweep flag opens the bank gate. The access state and the commit pulse of
+bv_csr form the APB response path and are loaded in every access. bv_pfc keeps
+no register on ``clk``, because the XOFF state and pending bits are behind the
+state gates above.
 
 Verification
 ------------
@@ -742,9 +744,9 @@ of that kind in every cycle from the second edge after reset.
    * - ``u_pwr_active_checker``
      - bv_csr_cfg
      - ``commit_en``, which includes the APB handshake
-   * - ``u_pwr_enq_s0_checker``, ``u_pwr_rel_s0_checker``
-     - bv_top
-     - ``enq_accept``, ``rel_accept``
+   * - ``u_pwr_s0_checker``
+     - bv_lane
+     - ``accept``
    * - ``u_pwr_credit_checker``
      - bv_credit
      - an accept, a transfer or a low ready
@@ -883,10 +885,14 @@ Results
 Seed 1, load 0.1 on every request lane, 20,000 measured cycles, measured by
 ``python3 dv/power/run.py`` (``--compare-force`` on the default build) with
 every unit gated. ``test_enabled_fraction`` runs the same measurement in
-``make test``. The ``bv_top`` row holds every flop of the block, and the
-``bv_top own registers`` scope holds the S0 registers, credits and FIFOs of
-bv_top. The 60 flops that stay on ``clk`` in the default build count as enabled
-in every cycle.
+``make test``. The ``bv_top`` row holds every flop of the block. The figures
+were measured before the request lanes moved from bv_top into bv_lanes and
+before bv_csr and bv_pfc gave up their own reset flags, and the run has not
+been repeated since. In that run the ``bv_top own registers`` scope held the S0
+registers, credits and FIFOs of the lanes, which ``dv/power/load.py`` now
+reports as the ``bv_lanes`` scope. The 60 flops that stayed on ``clk`` in the
+default build, the reset flags of bv_csr and bv_pfc among them, count as
+enabled in every cycle.
 
 .. list-table::
    :header-rows: 1
