@@ -1,7 +1,7 @@
 Marking and statistics units
 ============================
 
-bv_ecn turns every release into a response for bv_top and decides the ECN mark
+bv_ecn turns every release into a response for bv_lanes and decides the ECN mark
 of each compared release. It keeps the EWMA of every queue, the two LFSR lanes
 and a copy of the curves aligned with the batch it is working on. bv_stat
 counts drops, marks, XOFF cycles and headroom overflows in narrow accumulators
@@ -69,15 +69,15 @@ Ports
    * - ``ecn_rsp_valid_s5``, ``ecn_rsp_mark_s5``
      - out
      - 2
-     - bv_top response FIFOs
+     - bv_lanes response FIFOs
    * - ``ecn_rsp_error_s5``
      - out
      - ``2*2``
-     - bv_top
+     - bv_lanes
    * - ``ecn_rsp_tag_s5``
      - out
      - ``2*16``
-     - bv_top
+     - bv_lanes
    * - ``ecn_mark_valid_s5``
      - out
      - 2
@@ -112,7 +112,7 @@ lanes. For the batch accepted at edge ``n``:
      - probability (``_s5``)
    * - ``n + 5``
      - LFSR compare, ``ecn_rsp_*_s5`` and ``ecn_mark_*_s5``
-     - LFSR of each compared lane, response FIFO in bv_top
+     - LFSR of each compared lane, response FIFO in bv_lanes
 
 Tag, error code and queue ride along with every release, with or without an
 error. A release is compared when it is valid, has no error, has ``ect`` set
@@ -314,7 +314,7 @@ Ports
    * - ``stat_init_done``
      - out
      - 1
-     - bv_top and bv_csr, registered
+     - bv_lanes, bv_top and bv_csr, registered
 
 Entries use the numbering of the unit interfaces in the Belvedere-TM
 microarchitecture. Every entry has an accumulator of ``ACC_W`` bits in flops
