@@ -22,10 +22,11 @@ Ports
      - in
      - 1
      - core clock, synchronized active-low reset
-   * - ``cfg_cg_force``
+   * - ``pwr_force``
      - in
      - 1
-     - bv_csr, ``CTRL.CG_FORCE``
+     - bv_pwr, high while ``CTRL.CG_FORCE`` is set and from reset to the
+       first edge after release
    * - ``cfg_shared_size``
      - in
      - ``CNT_W``
@@ -112,11 +113,6 @@ Registers
      - 16
      - 0
      - a reload or a count down while ``X`` is set
-   * - reset flag
-     - unit
-     - 1
-     - 0
-     - every cycle
 
 Threshold datapath
 ------------------
@@ -197,9 +193,10 @@ Clock gates
 
 Each group has two gates, one for ``X`` and ``P`` and one for ``R``. Their
 enables are formed inside the unit from its own registers and inputs and are
-listed under Enables inside the units in the Clock gating document. In a cycle
-with the state gate closed, the next-state equations above give back the
-current ``X`` and ``P``, so the gate changes no result.
+listed under Enables inside the units in the Clock gating document.
+``pwr_force`` opens both. In a cycle with the state gate closed, the next-state
+equations above give back the current ``X`` and ``P``, so the gate changes no
+result.
 
 Timing
 ------
