@@ -2164,9 +2164,10 @@ in the all-maximum build.
        ``MALFORMED_COUNT`` in ``bv_csr``, and of the statistics write-back in
        ``bv_stat``
      - 12 branch points, 4 in each build
-     - ``test_top_saturation.py`` was not in the measured tree. It runs on
-       the default and all-minimum builds, so the 4 points of the
-       all-maximum build will stay unreached.
+     - ``test_top_saturation.py`` was not in the measured tree. A later run
+       of its four tests alone, with ``-fno-split``, reached the 8 points of
+       the default and all-minimum builds. It does not run on the
+       all-maximum build, whose 4 points stay unreached.
    * - forward of a written bank word in ``bv_stat`` (``if (fwd_next)`` and
        the ``fwd_hit`` select of ``wb_base``)
      - 2 branch points of the all-maximum build
