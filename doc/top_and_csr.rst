@@ -227,9 +227,11 @@ enable is the registered decode of the access in its access cycle, and the load
 condition adds the handshake, so a master that holds the access phase only adds
 enabled cycles. The active set sits behind one gate opened by a ``COMMIT``
 write, and the captured access with the statistics request behind one gate
-opened by a capture or an acknowledge. The access state, the commit pulse and a
-reset flag stay on ``clk``. The enable terms and the flop counts are listed in
-the Clock gating document.
+opened by a capture or an acknowledge. Every gate also opens with
+``pwr_force`` from bv_pwr, which is high while ``CTRL.CG_FORCE`` is set and
+from reset to the first edge after release. The access state and the commit
+pulse stay on ``clk``. The enable terms and the flop counts are listed in the
+Clock gating document.
 
 Common pieces
 -------------
