@@ -29,7 +29,9 @@ interfaces), so ``bv_top`` connects it by name.
        ``cfg_qprof_ecn_en``, ``cfg_qprof_ewma_en``, ``cfg_qprof_curve``,
        ``cfg_gsel``, ``cfg_qsel``
    * - S0 registers
-     - every ``top_enq_*_s0`` and ``top_rel_*_s0`` signal of the contract
+     - ``top_enq_*_s0`` and ``top_rel_*_s0``, driven by the
+       ``lanes_enq_*_s0`` and ``lanes_rel_*_s0`` signals of the contract from
+       bv_lanes
    * - clock enables
      - ``pwr_enq_s1_en`` to ``pwr_rel_s3_en``, ``pwr_batch_s1_en`` to
        ``pwr_batch_s3_en``, ``pwr_group_en``, ``pwr_queue_en``,
