@@ -369,7 +369,9 @@ nothing was found to change.
        release to the forced cycles, and no register was found that needs
        it.
      - low
-     - None. The flags are left as they are.
+     - None at the review. The flags of bv_csr and bv_pfc were later removed,
+       and both units take ``pwr_force`` from bv_pwr, so the block keeps one
+       such flag.
      - reading only
    * - CE16
      - Every gate of these units opens while ``CTRL.CG_FORCE`` is set,
