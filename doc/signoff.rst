@@ -182,7 +182,10 @@ One run of ``make synth`` on the default build, on the clock-gated RTL, gave
 the figures below. The flat netlist had a worst setup slack of +903.8 ps at WC
 without the paths from the reset synchronizer (-58,939.8 ps with them,
 unbuffered) and 16,981 registers on ``clk_core``. Each synthesis run took about
-25 minutes on two cores shared with a layout.
+25 minutes on two cores shared with a layout. The run predates the move of the
+request lanes into bv_lanes and has not been repeated, so the table has no
+``u_lanes`` row and the ``bv_top`` own logic row also holds the S0 registers,
+credits and FIFOs.
 
 .. list-table:: Cells by unit, default build (areas in square micrometres)
    :header-rows: 1
