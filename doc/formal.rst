@@ -12,9 +12,10 @@ and prints one line per proof with its status and wall time.
 
 A proof passes only when SymbiYosys reports PASS. An error, an unknown result
 of an induction step, a failed assertion or a time-out (``FORMAL_TIMEOUT``,
-600 s per proof) fails the target, except for a proof listed as a known issue
-under Known issues below, which is reported and does not fail it. ``make formal`` runs as many proofs at once
-as ``make`` has jobs, which is ``nproc`` unless ``JOBS`` is given.
+600 s per proof) fails the target. A proof named in ``FORMAL_KNOWN`` of
+``formal/formal.mk`` is reported and does not fail it, and that list is empty.
+``make formal`` runs as many proofs at once as ``make`` has jobs, which is
+``nproc`` unless ``JOBS`` is given.
 
 Harnesses
 ---------
@@ -42,8 +43,9 @@ a reserve or a limit below its use is covered.
    * - ``bv_commit_formal``
      - bv_commit
      - the proven contracts of the release decision and the slot totals, the
-       split half of the enqueue guarantee and the counter bound proven by
-       ``bv_acct_update``
+       contract window of the release decision proven by
+       ``bv_commit_returns``, the split half of the enqueue guarantee and the
+       counter bound proven by ``bv_acct_update``
    * - ``bv_commit_returns_formal``
      - bv_commit
      - nothing beyond reset in its helper task. The other tasks assume the
@@ -106,7 +108,7 @@ A harness connects no ``pwr_*_en`` port of its unit. ``formal/enables.ys``
 ties every such port left undriven to 1 after flattening, so a new enable port
 needs no change to any harness. Changing ``-one`` to ``-anyseq`` in that file
 drives them freely instead. Any other input a harness leaves open is driven
-freely, as ``cfg_cg_force`` of bv_pfc is in ``bv_pfc_xoff``. Inside bv_top the
+freely, as ``pwr_force`` of bv_pfc is in ``bv_pfc_xoff``. Inside bv_top the
 enables come from bv_pwr and the units themselves.
 
 The gate latches its enable while ``clk`` is low, so a register behind it loads
@@ -424,31 +426,41 @@ also checked in simulation by ``a_formal_enqueue_split`` and
      - Assumed by
      - Discharged by
    * - contract of the slot totals
-     - ``bv_acct_update``, ``bv_commit_acct``
+     - ``bv_acct_update``, ``bv_commit_acct``, ``bv_commit_returns.next``, the
+       charge tasks of ``bv_commit_enq``
      - ``bv_acct_slots``
    * - contract of the release decision
-     - ``bv_commit_acct``
+     - ``bv_commit_acct``, ``bv_commit_returns`` (``window``, the lane tasks
+       and ``returns``), ``bv_commit_bmc``
      - ``bv_adm_rls``
    * - batch contract
-     - ``bv_acct_update``
-     - ``bv_commit_acct``, and ``bv_commit_returns`` for the returns term
+     - ``bv_acct_update``, and its split term ``bv_commit_returns.totals``
+     - ``bv_commit_acct``, and ``bv_commit_returns.returns`` for the returns
+       term
    * - contract window of the release decision
-     - ``bv_commit_acct``
+     - ``bv_commit_acct``, the lane tasks and ``returns`` of
+       ``bv_commit_returns``
      - ``bv_commit_returns.window``
    * - counter bound of the batch in S3
-     - ``bv_commit_acct``
+     - ``bv_commit_acct``, ``bv_commit_returns.bounds``, and one cycle late
+       ``bv_commit_enq.carried``, the charge tasks of ``bv_commit_enq`` and
+       ``bv_commit_bmc``
      - ``bv_acct_update.next``
    * - enqueue guarantee, split half
-     - ``bv_commit_acct``
+     - ``bv_commit_acct``, ``bv_commit_bmc``
      - ``bv_commit_enq.split``, from ``bv_adm_enq`` and ``bv_commit_enq.window``
    * - enqueue guarantee, charge half
-     - ``bv_acct_update``
+     - ``bv_acct_update``, ``bv_commit_bmc``
      - ``bv_commit_enq.pools``, ``.gr``, ``.gh`` and ``.qr``, from
        ``bv_adm_enq``, ``bv_adm_rooms``, ``bv_commit_enq.window`` and
        ``.carried`` and the counter bound of the cycles before
    * - configuration rule, ingress half
-     - ``bv_acct_update``
+     - ``bv_acct_update``, ``bv_commit_bmc``
      - an assumption on the environment
+
+Every row is discharged without bound, except the configuration rule, which the
+environment must meet. ``bv_commit_bmc`` adds a check from reset to a bound of
+the returns term and the window (see Bounded returns).
 
 The harness of ``bv_acct_update`` keeps a shadow copy of every counter at 12
 bits, which moves by exactly the slots that hit it in every cycle. Each
@@ -485,17 +497,19 @@ only for the batch of the next cycle.
 
 The contract window of the release decision, which every task but ``fields``
 and ``regs`` assumes, and the returns term of the next batch are proven by
-``bv_commit_returns``. A single task for both, in this harness, timed out at
-600 s in every ``make formal``. Split by counter kind, by lane or into the
-window alone, no part of it finished in 120 s.
+``bv_commit_returns``. Before that proof, both terms were one task of this
+harness (``prove``, since removed), which timed out at 600 s in every
+``make formal``. Split by counter kind, by lane or into the window alone, no
+part of it finished in 120 s in this harness.
 
 Release returns
 ~~~~~~~~~~~~~~~
 
-``bv_commit_returns`` proves the two terms of the release decision that
-``bv_commit_acct`` assumes. The counts bv_adm_rls is given lie in the input
-window of its contract, and no return of the next batch is larger than the
-count it leaves. The harness ``formal/bv_commit_returns_formal.sv`` elaborates
+``bv_commit_returns`` proves two terms of the release decision. The counts
+bv_adm_rls is given lie in the input window of its contract, which
+``bv_commit_acct`` assumes, and no return of the next batch is larger than the
+count it leaves, which is the returns term of the batch contract that
+``bv_acct_update`` assumes. The harness ``formal/bv_commit_returns_formal.sv`` elaborates
 bv_commit with every request and configuration input free and reset in the
 first cycle only.
 
@@ -670,9 +684,9 @@ the task that covers it. A window narrowed to -127 fails ``bv_adm_enq_window``
 in the same way.
 
 The ``split`` term is the split half of the guarantee that ``bv_commit_acct``
-assumes, at the same signals. The charge half
-cannot be proven at the cut in the form assumed there, because it compares the
-batch in S3 with the counters of bv_acct. What holds at the cut is the
+assumes, at the same signals. The charge half cannot be proven at the cut in the
+form ``bv_acct_update`` assumes, because it compares the batch in S3 with the
+counters of bv_acct. What holds at the cut is the
 ``fits`` term. It gives the assumed form when the forwarded room of every live
 lane equals the limit its batch read less the count the batch meets in S3, and
 when two lanes that share a group or queue are given equal rooms. Saturation
@@ -782,7 +796,7 @@ default builds. On the copy of the RTL with the ``GS`` charges handed to the
 ``GH`` forwarding, the all-minimum run failed on ``a_formal_rooms_pools`` at
 737 ns, before the scoreboard's first mismatch.
 
-With ``fits`` this gives the charge half in the form ``bv_commit_acct``
+With ``fits`` this gives the charge half in the form ``bv_acct_update``
 assumes. A room equal to the exact difference admits a charge only up to the
 limit. A room saturated below -128 is negative, so it admits nothing, and one
 saturated above 256 is below the exact difference and larger than any batch
@@ -791,7 +805,8 @@ the room of lane 0 are checked against the room of lane 1 as well. The
 assumed form takes the count from the counter registers in S3, which equal the
 unwrapped counts of this proof only while no counter wraps, and Enqueue
 guarantee closes that step. The threshold rooms (``TG - GS`` and ``TQ - QS``)
-and the rooms of the release lanes are not covered.
+are not covered. The release lanes are given counts rather than rooms, and
+their counts are proven under Release returns.
 
 Enqueue guarantee
 ~~~~~~~~~~~~~~~~~
@@ -1013,7 +1028,8 @@ Results
 
 In the ``.ci/run`` of the released version, on two cores, ``make formal`` took
 1,226 s. Every proof passed except ``bv_commit_acct.prove``, which timed out
-at 600 s as listed. That task has since been replaced by ``bv_commit_returns``. The tables below come from earlier runs, as each
+at 600 s and was then a known issue. That task has since been replaced by
+``bv_commit_returns``. The tables below come from earlier runs, as each
 introduction says, and give the process time of each proof.
 
 The figures of the first table, except those of ``bv_adm_enq`` and ``bv_adm_rooms``,
