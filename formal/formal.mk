@@ -65,10 +65,10 @@ sby_task = $(word 2,$(subst ., ,$(1)))
 # every proof runs, then the summary fails the target if one did not pass
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@failed=0; \
-	printf '\n%-22s %-8s %8s\n' proof status seconds; \
+	printf '\n%-26s %-8s %8s\n' proof status seconds; \
 	for proof in $(FORMAL_PROOFS); do \
 	  result=$$(cat $(FORMAL_OUT)/$$proof.result 2>/dev/null || echo "missing -"); \
-	  printf '%-22s %-8s %8s\n' $$proof $$result; \
+	  printf '%-26s %-8s %8s\n' $$proof $$result; \
 	  case "$$result" in \
 	    PASS*) ;; \
 	    *) if [[ " $(FORMAL_KNOWN) " == *" $$proof "* ]]; then \
