@@ -16,6 +16,11 @@ BUILD_CELLS_UNIT = 256
 
 PROB_MAX = (1 << regs.PROB_W) - 1
 STAT_MAX = (1 << regs.STAT_W) - 1
+# a read-to-clear value is matched against the counts of the cycles of its access, at most this many
+# from the setup edge to the completing edge
+APB_ACCESS_CYCLES = 8
+# counts of past cycles are kept this far back
+HISTORY_CYCLES = 16
 ADDRESS_PRIOS = 1 << regs.PRIO_W
 WORD_BYTES = regs.APB_DATA_W // 8
 
@@ -211,18 +216,44 @@ class _Config:
 
 
 class _Statistic:
-    """Totals of one statistic: all events, events counted for reads, events read.
+    """Events of one statistic: all of them, those counted for reads, the sum of the reads and the cut.
 
-    A preset enters the totals as counted events, and a read that saturates drops the events past
-    STAT_MAX from them, so the reads of a statistic always add up to its total.
+    A read takes the events counted up to some cycle of its access, its cut. A read that returns STAT_MAX
+    does not show which cycle that was, so the cut is kept as the range cut_lo to cut_hi of event counts,
+    and the reads after it narrow the range. Events a read takes past STAT_MAX are lost, and the reads of
+    a statistic add up to its total less those.
     """
 
-    __slots__ = ("total", "counted", "cleared")
+    __slots__ = ("total", "counted", "cut_lo", "cut_hi", "read", "offset", "history")
 
     def __init__(self, size):
         self.total = [0] * size
         self.counted = [0] * size
-        self.cleared = [0] * size
+        self.cut_lo = [0] * size
+        self.cut_hi = [0] * size
+        self.read = [0] * size
+        # G_XOFF_CYCLES counts from the XOFF runs, and a preset moves it by an offset
+        self.offset = [0] * size
+        # counted increments by edge, slot to [[edge, amount], ...]
+        self.history = {}
+
+    def note(self, slot, edge, amount=1):
+        history = self.history.get(slot)
+        if history is None:
+            history = self.history[slot] = []
+        if history and history[-1][0] == edge:
+            history[-1][1] += amount
+        else:
+            history.append([edge, amount])
+            while history[0][0] <= edge - HISTORY_CYCLES:
+                del history[0]
+
+    def counted_at(self, slot, cycle):
+        count = self.counted[slot]
+        for edge, amount in self.history.get(slot, ()):
+            if edge > cycle:
+                count -= amount
+        return count
 
 
 class BvModel:
@@ -382,12 +413,13 @@ class BvModel:
         self._xoff_groups = set()
         self._xoff_since = [0] * groups
         self._xoff_done = [0] * groups
-        self._xoff_cleared = [0] * groups
+        self._xoff_runs = [[] for _ in range(groups)]
 
         self._stats = {
             "q_drops": _Statistic(groups),
             "q_marks": _Statistic(groups),
             "g_hdrm_ovf": _Statistic(groups),
+            "g_xoff_cycles": _Statistic(groups),
         }
         self._errors = {name: _Statistic(1) for name in ERROR_NAMES}
 
@@ -462,11 +494,9 @@ class BvModel:
         if kind == "xoff":
             return self._xoff_state[argument] << regs.GSTATE_XOFF_BIT, 0
         if kind == "error":
-            return self._read_clear(self._errors[argument], 0), 0
+            return self._read_clear(self._errors[argument], argument, 0, edge), 0
         name, index = argument
-        if name == "g_xoff_cycles":
-            return self._read_clear_xoff(index, edge), 0
-        return self._read_clear(self._stats[name], index), 0
+        return self._read_clear(self._stats[name], name, index, edge), 0
 
     def _counter_at(self, code, index, edge):
         value = self._visible[code][index]
@@ -476,35 +506,59 @@ class BvModel:
                     value = amount if code == EWMA else value + amount
         return value
 
-    @staticmethod
-    def _read_clear(statistic, index):
-        unread = statistic.counted[index] - statistic.cleared[index]
-        if unread <= 0:
-            return 0
-        lost = max(unread - STAT_MAX, 0)
-        statistic.total[index] -= lost
-        statistic.counted[index] -= lost
-        statistic.cleared[index] = statistic.counted[index]
-        return unread - lost
-
     def _xoff_cycles_through(self, group, cycle):
         done = self._xoff_done[group]
-        if self._xoff_state[group]:
+        if self._xoff_state[group] and cycle >= self._xoff_since[group]:
             done += cycle - self._xoff_since[group] + 1
+        for since, end in self._xoff_runs[group]:
+            if end > cycle + 1:
+                done -= end - max(since, cycle + 1)
         return done
 
-    def _read_clear_xoff(self, group, edge):
-        counted = self._xoff_cycles_through(group, edge - 1)
-        unread = counted - self._xoff_cleared[group]
-        if unread <= 0:
-            return 0
-        self._xoff_cleared[group] = counted
-        return min(unread, STAT_MAX)
+    def _count_at(self, statistic, name, slot, cycle):
+        if name == "g_xoff_cycles":
+            return self._xoff_cycles_through(slot, cycle) + statistic.offset[slot]
+        return statistic.counted_at(slot, cycle)
 
-    def rc_accept(self, edge, address, value):
+    def _unread_range(self, statistic, name, slot, cycle):
+        count = self._count_at(statistic, name, slot, cycle)
+        return (min(max(count - statistic.cut_hi[slot], 0), STAT_MAX),
+                min(max(count - statistic.cut_lo[slot], 0), STAT_MAX))
+
+    def _take(self, statistic, name, slot, value, first, last):
+        """Move the cut for a read of value whose cut lies in one of the cycles first to last."""
+        if not 0 <= value <= STAT_MAX:
+            return False
+        low = self._count_at(statistic, name, slot, first)
+        high = self._count_at(statistic, name, slot, last)
+        if value < STAT_MAX:
+            cut_lo = max(statistic.cut_lo[slot] + value, low)
+            cut_hi = min(statistic.cut_hi[slot] + value, high)
+        else:
+            # events counted after the cut stay for the next read, so the cut is open up to the last cycle
+            cut_lo = max(statistic.cut_lo[slot] + STAT_MAX, low)
+            cut_hi = high
+        if cut_lo > cut_hi:
+            return False
+        statistic.cut_lo[slot] = cut_lo
+        statistic.cut_hi[slot] = cut_hi
+        statistic.read[slot] += value
+        return True
+
+    def _read_clear(self, statistic, name, slot, edge):
+        low, high = self._unread_range(statistic, name, slot, edge - 1)
+        if low != high:
+            raise ValueError(f"{name}: the cut of an earlier saturated read is still open, so a read has no "
+                             "single value")
+        self._take(statistic, name, slot, low, edge - 1, edge - 1)
+        return low
+
+    def rc_accept(self, edge, address, value, setup_edge=None):
         """Take a read-to-clear value observed on the bus instead of the model's own read.
 
-        Returns True when the value is possible, and then clears exactly that many events.
+        The read cuts at a cycle of its access, from its setup phase (the cycle that ends at setup_edge) to the
+        cycle before its completing edge. Without setup_edge the longest access is assumed. Returns True when
+        some such cut gives the value, and then moves the cut.
         """
         self._check_edge(edge)
         entry = self._decode(address)
@@ -512,45 +566,38 @@ class BvModel:
             raise ValueError(f"{address:#06x} is not a read-to-clear register")
         kind, argument = entry
         if kind == "error":
-            statistic, index = self._errors[argument], 0
-            unread = statistic.total[0] - statistic.cleared[0]
-        elif argument[0] == "g_xoff_cycles":
-            statistic, index = None, argument[1]
-            unread = self._xoff_cycles_through(index, edge - 1) - self._xoff_cleared[index]
+            statistic, name, slot = self._errors[argument], argument, 0
         else:
-            statistic, index = self._stats[argument[0]], argument[1]
-            unread = statistic.total[index] - statistic.cleared[index]
-        if not 0 <= value <= min(unread, STAT_MAX):
-            return False
-        taken = unread if value == STAT_MAX else value
-        if statistic is None:
-            self._xoff_cleared[index] += taken
-        else:
-            # a saturated read takes every unread event and keeps STAT_MAX of them
-            lost = taken - value
-            statistic.total[index] -= lost
-            statistic.counted[index] -= lost
-            statistic.cleared[index] += value
-        return True
+            name, slot = argument
+            statistic = self._stats[name]
+        first = (edge - APB_ACCESS_CYCLES if setup_edge is None else setup_edge) - 1
+        return self._take(statistic, name, slot, value, min(first, edge - 1), edge - 1)
 
     def _statistic(self, name, index):
         if index is None:
             return self._errors[name], 0
-        if name == "g_xoff_cycles":
-            raise ValueError("G_XOFF_CYCLES is kept as XOFF runs and has no preset")
         return self._stats[name], self._index(index)
 
     def preset(self, name, index, value):
         """Set the unread count of a statistic or error counter, as a deposit into the engine's register does.
 
-        Error counters take index None. Events not yet counted are added on top later, as in the engine.
+        Error counters take index None. Events not yet counted are added on top later, as in the engine. A cut
+        left open by a saturated read is closed at its latest cycle.
         """
         if not 0 <= value <= STAT_MAX:
             raise ValueError(f"preset {value:#x} outside the 32-bit range")
         statistic, slot = self._statistic(name, index)
-        change = value - (statistic.counted[slot] - statistic.cleared[slot])
-        statistic.total[slot] += change
-        statistic.counted[slot] += change
+        cut = statistic.cut_hi[slot]
+        change = value - (self._count_at(statistic, name, slot, self._cycle()) - cut)
+        if name == "g_xoff_cycles":
+            statistic.offset[slot] += change
+        else:
+            statistic.total[slot] += change
+            statistic.counted[slot] += change
+        statistic.cut_lo[slot] = cut
+
+    def _cycle(self):
+        return self._edge if self._edge is not None else -1
 
     # batch
 
@@ -803,15 +850,15 @@ class BvModel:
                 elif code == POOL and index == POOL_SHARED_IN:
                     all_dirty = True
             for name, index in events:
-                if name in self._errors:
-                    self._errors[name].counted[0] += 1
-                else:
-                    self._stats[name].counted[index] += 1
+                statistic = self._errors[name] if name in self._errors else self._stats[name]
+                statistic.counted[index] += 1
+                statistic.note(index, edge)
             self._irq_status |= irq
-        marks = self._stats["q_marks"].counted
+        marks = self._stats["q_marks"]
         while self._mark_pipeline and self._mark_pipeline[0][0] <= edge - MARK_LAG:
             for qindex in self._mark_pipeline.popleft()[1]:
-                marks[qindex] += 1
+                marks.counted[qindex] += 1
+                marks.note(qindex, edge)
 
         # xoff of cycle t, seen as X from edge t + 1
         xoff_state = self._xoff_state
@@ -890,6 +937,10 @@ class BvModel:
                 else:
                     self._xoff_done[group] += edge - self._xoff_since[group]
                     self._xoff_groups.discard(group)
+                    runs = self._xoff_runs[group]
+                    runs.append((self._xoff_since[group], edge))
+                    while runs[0][1] <= edge - HISTORY_CYCLES:
+                        del runs[0]
                 xoff_state[group] = new_state
             if new_state and count > 0:
                 timer_set.add(group)
@@ -947,33 +998,37 @@ class BvModel:
         return table[self._index(index)]
 
     def stat(self, name, index):
-        group = self._index(index)
+        """Events of a statistic that its reads add up to: every event less those lost by saturated reads."""
+        statistic, slot = self._statistic(name, index)
         if name == "g_xoff_cycles":
-            cycle = self._edge if self._edge is not None else -1
-            return self._xoff_cycles_through(group, cycle)
-        return self._stats[name].total[group]
+            total = self._count_at(statistic, name, slot, self._cycle())
+        else:
+            total = statistic.total[slot]
+        return total - (statistic.cut_lo[slot] - statistic.read[slot])
 
     def errors(self, name):
-        return self._errors[name].total[0]
+        return self.stat(name, None)
 
     def counted(self, name, index=None):
         """Events of a statistic or error counter counted so far, read or not. Error counters take index None."""
-        if index is None:
-            return self._errors[name].counted[0]
-        if name == "g_xoff_cycles":
-            return self.stat(name, index)
-        return self._stats[name].counted[self._index(index)]
+        statistic, slot = self._statistic(name, index)
+        return self._count_at(statistic, name, slot, self._cycle())
+
+    def unread_range(self, name, index=None):
+        """Least and most that a read of a statistic or error counter completing at the next edge returns.
+
+        The two differ only while the cut of a saturated read is open.
+        """
+        statistic, slot = self._statistic(name, index)
+        return self._unread_range(statistic, name, slot, self._cycle())
 
     def unread(self, name, index=None):
         """What a read of a statistic or error counter completing at the next edge returns."""
-        if name == "g_xoff_cycles":
-            group = self._index(index)
-            cycle = self._edge if self._edge is not None else -1
-            count = self._xoff_cycles_through(group, cycle) - self._xoff_cleared[group]
-        else:
-            statistic, slot = self._statistic(name, index)
-            count = statistic.counted[slot] - statistic.cleared[slot]
-        return min(max(count, 0), STAT_MAX)
+        low, high = self.unread_range(name, index)
+        if low != high:
+            raise ValueError(f"{name}: the cut of an earlier saturated read is still open, so a read has no "
+                             "single value")
+        return low
 
     def irq_status(self):
         return self._irq_status

@@ -1092,14 +1092,28 @@ def test_bus_value_of_read_to_clear():
     bench = Bench()
     bench.configure([])
     model = bench.model
+    first = bench.edge
     for _ in range(3):
         bench.enq(enq(0))
-    # two of the three events taken by a bus read, one left
-    assert model.rc_accept(bench.edge, regs.REG_MALFORMED_COUNT, 4) is False
-    assert model.rc_accept(bench.edge, regs.REG_MALFORMED_COUNT, 2) is True
+    # an access from its setup phase in the first batch's cycle + 4 to its completing edge at + 6 sees one or
+    # two events counted
+    bench.idle(COUNTER_LAG - 1)
+    start = first + COUNTER_LAG + 1
+    assert bench.edge == first + 6
+    assert model.rc_accept(bench.edge, regs.REG_MALFORMED_COUNT, 0, start) is False
+    assert model.rc_accept(bench.edge, regs.REG_MALFORMED_COUNT, 3, start) is False
+    assert model.rc_accept(bench.edge, regs.REG_MALFORMED_COUNT, 2, start) is True
     bench.settle()
     assert bench.read(regs.REG_MALFORMED_COUNT) == (1, 0)
     assert bench.read(regs.REG_MALFORMED_COUNT) == (0, 0)
+    # without a setup edge the longest access is taken, which reaches back before any of them was counted
+    for _ in range(3):
+        bench.enq(enq(0))
+    bench.idle(COUNTER_LAG)
+    assert model.rc_accept(bench.edge, regs.REG_MALFORMED_COUNT, 0) is True
+    bench.step()
+    assert model.rc_accept(bench.edge, regs.REG_MALFORMED_COUNT, 4) is False
+    assert model.rc_accept(bench.edge, regs.REG_MALFORMED_COUNT, 3) is True
 
 
 def test_preset_and_saturation():
@@ -1134,20 +1148,101 @@ def test_preset_and_saturation():
     model.preset("q_drops", (0, 0), 5)
     bench.settle()
     assert model.unread("q_drops", (0, 0)) == 7
-    # a bus value of STAT_MAX takes every unread event
+    # a bus value of STAT_MAX after the events are counted takes all of them
     model.preset("q_drops", (0, 0), stat_max)
     bench.step(enq=(enq(1), None))
     bench.settle()
-    assert model.rc_accept(bench.edge, drops, stat_max) is True
+    assert model.rc_accept(bench.edge, drops, stat_max, bench.edge - 2) is True
     assert model.unread("q_drops", (0, 0)) == 0
     bench.step(enq=(enq(1), None))
     bench.settle()
-    assert model.rc_accept(bench.edge, drops, 2) is False
-    assert model.rc_accept(bench.edge, drops, 1) is True
-    with pytest.raises(ValueError):
-        model.preset("g_xoff_cycles", (0, 0), 1)
+    assert model.rc_accept(bench.edge, drops, 2, bench.edge - 2) is False
+    assert model.rc_accept(bench.edge, drops, 1, bench.edge - 2) is True
     with pytest.raises(ValueError):
         model.preset("rel_err", None, stat_max + 1)
+
+
+def test_saturated_read_under_traffic():
+    bench = Bench()
+    bench.configure([(regs.REG_SHARED_POOL_SIZE, 0)])
+    model = bench.model
+    stat_max = (1 << regs.STAT_W) - 1
+    index = (0, 0)
+    drops = qstat(0, 0, regs.QSTAT_DROPS)
+    both = (enq(1), enq(1))
+    # two drops a batch from edge first on, so cycle first + 4 + k counts 2k + 2 of them
+    model.preset("q_drops", index, stat_max - 4)
+    first = bench.edge
+    for _ in range(8):
+        bench.step(enq=both)
+
+    # saturated read from its setup phase in cycle first + 6 to cycle + 7, which count 2 and 4 past the limit
+    assert model.rc_accept(bench.edge, drops, stat_max - 1, first + 7) is False
+    assert model.rc_accept(bench.edge, drops, stat_max, first + 7) is True
+    bench.step(enq=both)
+    assert model.unread_range("q_drops", index) == (2, 4)
+    with pytest.raises(ValueError):
+        model.unread("q_drops", index)
+
+    # the read right behind it, over cycles first + 8 and + 9, takes what the first left and what came since
+    bench.step(enq=both)
+    for value in (1, 7):
+        assert model.rc_accept(bench.edge, drops, value, first + 9) is False
+    assert model.rc_accept(bench.edge, drops, 4, first + 9) is True
+
+    # after a drain the read closes the range: 10 means the first read cut at first + 6 and the second at + 8
+    bench.settle()
+    assert model.counted("q_drops", index) == stat_max + 16
+    assert model.unread_range("q_drops", index) == (8, 10)
+    for value in (7, 11):
+        assert model.rc_accept(bench.edge, drops, value, bench.edge - 2) is False
+    assert model.rc_accept(bench.edge, drops, 10, bench.edge - 2) is True
+    bench.step()
+    assert model.unread("q_drops", index) == 0
+    assert bench.read(drops) == (0, 0)
+    # the reads add up to every event but the 2 past the limit at the first cut
+    assert model.stat("q_drops", index) == stat_max + 4 + 10
+
+
+def test_xoff_cycles_preset_and_saturation():
+    bench = pfc_bench()
+    model = bench.model
+    stat_max = (1 << regs.STAT_W) - 1
+    index = (0, 0)
+    cycles = gstat(0, 0, regs.GSTAT_XOFF_CYCLES)
+    model.preset("g_xoff_cycles", index, stat_max - 3)
+    assert model.unread("g_xoff_cycles", index) == stat_max - 3
+    start = raise_xoff(bench)
+    bench.idle(COUNTER_LAG + 1)
+    assert model.unread("g_xoff_cycles", index) == stat_max - 2
+
+    # X is set from cycle start + 5, so cycles start + 8 and + 9 count 1 and 2 past the limit
+    bench.idle(4)
+    assert bench.edge == start + 10
+    assert model.unread("g_xoff_cycles", index) == stat_max
+    assert model.rc_accept(bench.edge, cycles, stat_max, start + 9) is True
+    bench.idle()
+    assert model.unread_range("g_xoff_cycles", index) == (1, 2)
+    bench.idle()
+    for value in (0, 4):
+        assert model.rc_accept(bench.edge, cycles, value, start + 11) is False
+    assert model.rc_accept(bench.edge, cycles, 2, start + 11) is True
+
+    # release the cells, so X clears, and read with the count still
+    bench.rel(rel(40))
+    bench.settle()
+    assert bench.count("g_xoff", index) == 0
+    end = bench.edge
+    bench.idle(4)
+    through = model.counted("g_xoff_cycles", index)
+    assert model.unread_range("g_xoff_cycles", index) == (through - (stat_max + 4), through - (stat_max + 3))
+    value = through - (stat_max + 3)
+    assert model.rc_accept(bench.edge, cycles, value, end + 1) is True
+    bench.step()
+    assert bench.read(cycles) == (0, 0)
+    assert model.stat("g_xoff_cycles", index) == stat_max + 2 + value
+    # a run that has ended counts only up to its last cycle
+    assert model.counted("g_xoff_cycles", index) == through
 
 
 def test_reset_clears_everything():
