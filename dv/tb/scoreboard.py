@@ -130,7 +130,7 @@ class Scoreboard:
                            % (txn.address, txn.data, txn.strb, edge, error, txn.pslverr))
             return
         if txn.address in self.rc_addresses and not txn.pslverr:
-            possible = model.rc_accept(edge, txn.address, txn.data)
+            possible = model.rc_accept(edge, txn.address, txn.data, txn.start_edge)
             txn.model = (None, 0)
             self.rc_sum[txn.address] = self.rc_sum.get(txn.address, 0) + txn.data
             if not possible:
