@@ -639,9 +639,13 @@ Statistics
 
 Statistics and the three global error counters are 32 bits, saturate at
 ``0xFFFFFFFF`` and clear when read. A read returns every event counted up to
-some cycle during the access and clears exactly those, so the sum of all reads
-of one statistic equals the number of its events, with none lost or counted
-twice. Events that meet a read are counted in the next read. The events of
+one cycle of the access, its cut, and clears exactly those, so the sum of all
+reads of one statistic equals the number of its events, with none lost or
+counted twice. The cut can be any cycle from the setup phase (the cycle that
+ends at the setup edge) to the cycle before the completing edge. Events counted
+after the cut are returned by the next read. A read of a saturated counter
+returns ``0xFFFFFFFF`` and clears the events up to its cut, of which those past
+``0xFFFFFFFF`` are lost. The events of
 batch ``n`` are counted from cycle ``n + 4`` on, with the live counters, except
 its marks, which are decided with the responses and counted from cycle
 ``n + 6`` on. A read after 8 idle cycles therefore returns every event so far.
