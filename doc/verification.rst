@@ -857,6 +857,24 @@ its results.
        and hold ``0xFFFFFFFF`` once the limit is passed, and after the read
        clears it the counter counts from zero again.
      - saturation of the error counters and statistics
+   * - ``test_top_saturation.py``
+     - ``test_saturation[traffic-<build>-<seed>]``
+     - min, default
+     - ``MALFORMED_COUNT`` and a queue drop statistic are set 5 counts below
+       ``0xFFFFFFFF``, then driven at full rate for 160 cycles with two bursts
+       of four back-to-back reads. Each read must match the model for a cut
+       in one cycle of its access, the first must return ``0xFFFFFFFF``, and
+       exactly the events past the limit before its cut are lost. A read after
+       the drain fixes the cut.
+     - saturated read under traffic
+   * - ``test_top_saturation.py``
+     - ``test_saturation[xoff-<build>-<seed>]``
+     - min, default
+     - ``G_XOFF_CYCLES`` of one group is set below, at and past the limit and
+       driven by a held XOFF, then read exactly after a drain and cleared. A
+       saturated read while XOFF is held is followed by back-to-back reads,
+       each checked against the model in the same way.
+     - saturation of the XOFF time statistic
    * - ``test_regs_header.py``
      - ``test_header_is_current``, ``test_first_line_names_the_generator``,
        ``test_header_compiles_and_matches``
