@@ -1035,48 +1035,49 @@ The figures below come from the default build unless noted.
    * - 90
      - ``0x1840``
      - 0.0947
-     - 0.0957
-     - 0.0957
+     - 0.0945
+     - 0.0946
    * - 128
      - ``0x3000``
      - 0.1875
-     - 0.1865
-     - 0.1866
+     - 0.1874
+     - 0.1875
    * - 150
      - ``0x4080``
      - 0.2520
-     - 0.2524
-     - 0.2524
+     - 0.2522
+     - 0.2523
    * - 192
      - ``0x6000``
      - 0.3750
-     - 0.3749
-     - 0.3749
+     - 0.3755
+     - 0.3755
    * - 230
      - ``0x8600``
      - 0.5234
-     - 0.5241
-     - 0.5240
+     - 0.5234
+     - 0.5234
    * - 256
      - ``0xA000``
      - 0.6250
-     - 0.6258
-     - 0.6260
+     - 0.6250
+     - 0.6250
    * - 280
      - ``0xD00C``
      - 0.8127
-     - 0.8127
-     - 0.8126
+     - 0.8130
+     - 0.8130
    * - 300
      - ``0xF816``
      - 0.9691
-     - 0.9691
-     - 0.9690
+     - 0.9689
+     - 0.9689
 
-The largest error is 0.10 percentage points in either mode. Each sweep takes
-about 450,000 cycles with both release lanes busy in every cycle, and its run
-time is given under Running. Every other test of the three files finishes
-within 20 s.
+The largest error is 0.049 percentage points (depth 192, instantaneous), and
+0.048 in EWMA mode. These figures come from the ``make test`` step of the
+``.ci/run`` that the README reports. Each sweep takes about 450,000 cycles
+with both release lanes busy in every cycle, and its run time is given under
+Running. Every other test of the three files finishes within 20 s.
 
 .. list-table:: Statistics under full event rate, 12,000 cycles
    :header-rows: 1
