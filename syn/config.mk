@@ -30,11 +30,13 @@ export PLACE_DENSITY = 0.60
 # hold repair keeps a margin for the routed parasitics, which took bv_pwr's
 # worst output from the repaired slack to -0.5 ps at BC
 export HOLD_SLACK_MARGIN = 20
-# bv_acct is counters, their adders and wide muxes; at 40% the first layout of
-# bv_commit around it still had 6,041 router violations at 80% of the first
-# detailed pass
 ifeq ($(DESIGN_NAME),bv_acct)
+  # counters, their adders and wide muxes; at 40% the first layout of bv_commit
+  # around them still had 6,041 router violations at 80% of the first pass
   export CORE_UTILIZATION = 30
+  # hundreds of counter outputs come straight from flops, and at a 20 ps margin
+  # the routed parasitics left one of them at -4.1 ps of BC hold
+  export HOLD_SLACK_MARGIN = 40
 endif
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
