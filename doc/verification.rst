@@ -2143,12 +2143,9 @@ own. A cover point is hit when any of its points was hit.
 Results
 ~~~~~~~
 
-The figures below come from one run of the whole suite
-(``python3 -m pytest -n 4 dv``) on the committed tree before
-``test_top_saturation.py`` and ``-fno-split`` were added, followed by
-``make coverage`` on its data. All 162 tests passed, 96 top-level test runs
-left coverage data, and ``make coverage`` passed. The figures are provisional
-until a run of the whole suite with both.
+The figures below come from the ``make test`` and ``make coverage`` steps of
+the ``.ci/run`` that the README reports. All 173 tests passed and 104
+top-level test runs left coverage data.
 
 .. list-table::
    :header-rows: 1
@@ -2157,17 +2154,17 @@ until a run of the whole suite with both.
      - Lines
      - Branches
    * - default
-     - 282 of 302 (93.4%)
-     - 364 of 368 (98.9%)
+     - 302 of 302 (100%)
+     - 368 of 368 (100%)
    * - min
-     - 280 of 300 (93.3%)
-     - 362 of 366 (98.9%)
+     - 300 of 300 (100%)
+     - 366 of 366 (100%)
    * - max
-     - 282 of 302 (93.4%)
+     - 302 of 302 (100%)
      - 362 of 368 (98.4%)
    * - all builds
-     - 726 of 786 (92.4%)
-     - 930 of 944 (98.5%)
+     - 786 of 786 (100%)
+     - 938 of 944 (99.4%)
 
 Every one of the 43 cover points was hit. ``c_four_ops_one_flow`` and
 ``c_reset_under_load`` were hit in the default and all-minimum builds but not
@@ -2182,32 +2179,30 @@ in the all-maximum build.
    * - saturation of ``HDRM_OVF_COUNT``, ``REL_ERR_COUNT`` and
        ``MALFORMED_COUNT`` in ``bv_csr``, and of the statistics write-back in
        ``bv_stat``
-     - 12 branch points, 4 in each build
-     - ``test_top_saturation.py`` was not in the measured tree. A later run
-       of its four tests alone, with ``-fno-split``, reached the 8 points of
-       the default and all-minimum builds. It does not run on the
-       all-maximum build, whose 4 points stay unreached.
+     - 4 branch points of the all-maximum build
+     - ``test_top_saturation.py`` runs on the all-minimum and default builds
+       only, because the all-maximum build keeps the statistics bank in an
+       array with no word register to deposit into
    * - forward of a written bank word in ``bv_stat`` (``if (fwd_next)`` and
        the ``fwd_hit`` select of ``wb_base``)
      - 2 branch points of the all-maximum build
      - ``test_stat_flush`` runs on the all-minimum and default builds only
-   * - bodies of functions called from continuous assignments in ``bv_acct``,
-       ``bv_adm_enq``, ``bv_adm_fwd``, ``bv_adm_grp``, ``bv_adm_que`` and
-       ``bv_adm_ret``, and the combinational ``always`` blocks with a loop in
-       ``bv_adm_enq``, ``bv_csr_cfg`` and ``bv_pfc``
-     - 60 line points, 20 in each build
-     - the split optimization counted them only at time zero, before the
-       zeroing. The builds now use ``-fno-split``, with which the two tests
-       named under Collection reached all 20 points of the all-minimum build.
 
-The previous script on the same 96 data files gives 437 of 553 lines (79.0%),
+An earlier run of the suite, before ``test_top_saturation.py`` and
+``-fno-split`` were added, left 20 line points of each build unreached: the
+bodies of functions called from continuous assignments and the combinational
+``always`` blocks with a loop, which the split optimization counted only at
+time zero, before the zeroing.
+
+The previous coverage script, on the 96 data files of that earlier run, gives
+437 of 553 lines (79.0%),
 442 of 442 branches with the 4 saturation arms excluded (446 with them), and
 43 of 43 cover points. Before the zeroing at reset, the same script gave
 555 of 555 lines and 446 of 446 branches. The figures differ for these
 reasons:
 
-* The blocks of the last row above were counted as hit from time zero before
-  the zeroing. The previous script counted every source line of a block, so
+* The blocks named in the previous paragraph were counted as hit from time
+  zero before the zeroing. The previous script counted every source line of a block, so
   the multi-line function bodies weigh more in its line figure.
 * ``verilator_coverage`` counts every point of every module specialization
   and build, while the previous script merged the points of one source line
