@@ -2195,11 +2195,10 @@ bodies of functions called from continuous assignments and the combinational
 time zero, before the zeroing.
 
 The previous coverage script, on the 96 data files of that earlier run, gives
-437 of 553 lines (79.0%),
-442 of 442 branches with the 4 saturation arms excluded (446 with them), and
-43 of 43 cover points. Before the zeroing at reset, the same script gave
-555 of 555 lines and 446 of 446 branches. The figures differ for these
-reasons:
+437 of 553 lines (79.0%), 442 of 442 branches with the 4 saturation arms
+excluded (446 with them), and 43 of 43 cover points. Before the zeroing at
+reset, the same script gave 555 of 555 lines and 446 of 446 branches. The
+figures differ for these reasons:
 
 * The blocks named in the previous paragraph were counted as hit from time
   zero before the zeroing. The previous script counted every source line of a block, so
