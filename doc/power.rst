@@ -883,16 +883,12 @@ Results
 ~~~~~~~
 
 Seed 1, load 0.1 on every request lane, 20,000 measured cycles, measured by
-``python3 dv/power/run.py`` (``--compare-force`` on the default build) with
-every unit gated. ``test_enabled_fraction`` runs the same measurement in
-``make test``. The ``bv_top`` row holds every flop of the block. The figures
-were measured before the request lanes moved from bv_top into bv_lanes and
-before bv_csr and bv_pfc gave up their own reset flags, and the run has not
-been repeated since. In that run the ``bv_top own registers`` scope held the S0
-registers, credits and FIFOs of the lanes, which ``dv/power/load.py`` now
-reports as the ``bv_lanes`` scope. The 60 flops that stayed on ``clk`` in the
-default build, the reset flags of bv_csr and bv_pfc among them, count as
-enabled in every cycle.
+``test_enabled_fraction`` in the ``make test`` step of the ``.ci/run`` that the
+README reports, with every unit gated. ``python3 dv/power/run.py`` runs the
+same measurement. The ``bv_top`` row holds every flop of the block. The 58
+flops that stay on ``clk`` in the default build (28 in bv_commit, 11 in bv_pwr,
+8 in bv_stat, 4 in bv_lanes, 3 in bv_csr, 2 in bv_ecn and the 2 of the reset
+synchronizer) count as enabled in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -922,29 +918,29 @@ enabled in every cycle.
      - 36.07%
      - 55.48%
    * - all-minimum
-     - bv_top own registers
+     - bv_lanes
      - 744
      - 6.65%
      - 21.51%
      - 38.04%
    * - all-minimum
      - bv_csr
-     - 2,784
-     - 0.16%
-     - 0.54%
-     - 2.69%
+     - 2,783
+     - 0.12%
+     - 0.50%
+     - 2.66%
    * - all-minimum
      - bv_pfc
-     - 73
-     - 4.80%
-     - 9.59%
-     - 31.51%
+     - 72
+     - 3.48%
+     - 8.33%
+     - 30.56%
    * - all-minimum
      - bv_top
-     - 7,768
-     - 4.22%
-     - 10.00%
-     - 14.64%
+     - 7,766
+     - 4.20%
+     - 9.98%
+     - 14.61%
    * - default
      - bv_ecn
      - 2,548
@@ -964,35 +960,35 @@ enabled in every cycle.
      - 17.28%
      - 25.19%
    * - default
-     - bv_top own registers
+     - bv_lanes
      - 744
      - 6.91%
      - 22.31%
      - 34.68%
    * - default
      - bv_csr
-     - 3,537
-     - 0.12%
-     - 0.11%
-     - 2.21%
+     - 3,536
+     - 0.09%
+     - 0.08%
+     - 2.18%
    * - default
      - bv_pfc
-     - 577
-     - 1.54%
-     - 3.64%
-     - 4.33%
+     - 576
+     - 1.37%
+     - 3.47%
+     - 4.17%
    * - default
      - bv_top
-     - 16,994
-     - 2.16%
-     - 5.10%
-     - 7.54%
+     - 16,992
+     - 2.15%
+     - 5.09%
+     - 7.53%
 
 With ``CG_FORCE`` set, every output of bv_top was the same in every cycle as
-with the gates working, in all 22,451 cycles of the default run. The all-maximum build, measured by
-``test_enabled_fraction`` in a CI run, has 20,208 flops with a mean of 1.96%,
-a 99th percentile of 4.84% and a worst cycle of 8.08% for the ``bv_top``
-scope. Its statistics bank is a RAM macro and is not counted.
+with the gates working, in all 22,451 cycles of the default run
+(``test_cg_force``). The all-maximum build, measured in the same run, has
+20,206 flops with a mean of 1.95%, a 99th percentile of 4.83% and a worst
+cycle of 8.07% for the ``bv_top`` scope. Its statistics bank is a RAM macro and is not counted.
 
 Most enabled flops of bv_commit are lane stages, whose gates are open in about
 one cycle of ten at this load. The all-minimum build has only four groups and
