@@ -988,7 +988,8 @@ With ``CG_FORCE`` set, every output of bv_top was the same in every cycle as
 with the gates working, in all 22,451 cycles of the default run
 (``test_cg_force``). The all-maximum build, measured in the same run, has
 20,206 flops with a mean of 1.95%, a 99th percentile of 4.83% and a worst
-cycle of 8.07% for the ``bv_top`` scope. Its statistics bank is a RAM macro and is not counted.
+cycle of 8.07% for the ``bv_top`` scope. Its statistics bank is a RAM macro
+and is not counted.
 
 Most enabled flops of bv_commit are lane stages, whose gates are open in about
 one cycle of ten at this load. The all-minimum build has only four groups and
