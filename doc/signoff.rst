@@ -178,14 +178,11 @@ if that report is missing, if a unit is not found, or if a unit still holds a
 submodule. No logic is optimized across a kept boundary, so the sum of the
 units can differ from the flat count.
 
-One run of ``make synth`` on the default build, on the clock-gated RTL, gave
-the figures below. The flat netlist had a worst setup slack of +903.8 ps at WC
-without the paths from the reset synchronizer (-58,939.8 ps with them,
-unbuffered) and 16,981 registers on ``clk_core``. Each synthesis run took about
-25 minutes on two cores shared with a layout. The run predates the move of the
-request lanes into bv_lanes and has not been repeated, so the table has no
-``u_lanes`` row and the ``bv_top`` own logic row also holds the S0 registers,
-credits and FIFOs.
+One run of ``make synth`` on the default build at commit 3112b29 gave the
+figures below. The flat netlist had a worst setup slack of +909.8 ps at WC
+without the paths from the reset synchronizer (-58,958.4 ps with them,
+unbuffered) and 16,981 registers on ``clk_core``. The run took about 25 minutes
+on eight cores shared with a layout, a gate-level run and the proofs.
 
 .. list-table:: Cells by unit, default build (areas in square micrometres)
    :header-rows: 1
@@ -193,33 +190,36 @@ credits and FIFOs.
    * - Unit
      - Cells
      - Area
+   * - ``u_lanes``
+     - 3,833
+     - 548.2
    * - ``u_commit``
-     - 75,252
-     - 8,926.1
+     - 74,061
+     - 8,767.3
    * - ``u_csr``
-     - 25,588
-     - 3,233.8
+     - 25,738
+     - 3,244.7
    * - ``u_pfc``
-     - 23,557
-     - 2,526.0
+     - 23,660
+     - 2,523.7
    * - ``u_ecn``
-     - 21,157
-     - 2,674.4
+     - 20,444
+     - 2,615.0
    * - ``u_stat``
-     - 31,079
-     - 4,448.8
+     - 30,754
+     - 4,468.1
    * - ``u_pwr``
-     - 981
-     - 96.8
+     - 973
+     - 95.9
    * - ``bv_top`` own logic
-     - 3,779
-     - 546.8
+     - 13
+     - 1.6
    * - sum with the units kept
-     - 181,393
-     - 22,452.7
+     - 179,476
+     - 22,264.5
    * - flat netlist, as timed
-     - 174,823
-     - 21,825.0
+     - 175,841
+     - 21,952.8
 
 Place and route
 ---------------
@@ -259,70 +259,109 @@ propagated clocks. It fails unless every net is routed, the router reports no
 DRC violation, and both setup and hold slack are zero or more at the WC and BC
 corners. It runs outside CI.
 
-Two layout attempts were made. The first ran on the RTL before the clock
-gating of bv_commit, bv_top, bv_csr, bv_pfc and the statistics bank, with a
-minimum input delay of 50 ps and no neighbour clock delay. The second ran on
-the clock-gated RTL with the constraints above, on a machine whose eight cores
-and 24 GB were shared with the test suite, the proofs and a synthesis of the
-default build. Within the second attempt bv_ecn and bv_pfc were laid out
-twice. Their first runs were routed with no DRC violation but missed BC hold
-by 3.4 ps and 9.8 ps, before ``HOLD_SLACK_MARGIN`` was set, and their second
-runs used the margin. bv_pwr was also run again, with its neighbour at 50 ps,
-after its first run stopped in clock-tree synthesis on output hold.
+The units are laid out one at a time or a few side by side on an eight-core
+machine with 24 GB. Each run reads the flow's logs for its figures: the run
+time is the sum of the elapsed times of the flow steps and the peak memory is
+the largest of them. A unit whose RTL, config and SDC settings have not changed
+since its passing layout keeps that layout's figures, with the commit it was
+laid out from.
 
-.. list-table:: Layout of the all-minimum build by unit, second attempt
+.. list-table:: Layout of the all-minimum build by unit
    :header-rows: 1
 
    * - Unit
+     - Laid out from
      - Cells after synthesis
      - Cells after layout
-     - WC setup, BC hold (ps)
+     - WC setup, WC hold, BC setup, BC hold (ps)
+     - Run time, peak memory
      - Result
-   * - bv_pwr
-     - 184
-     - 683
-     - +763.2, +19.5
-     - routed, no DRC violation, passed
+   * - bv_lanes
+     - 744e4b4
+     - 3,797
+     - 11,876
+     - +919.3, +37.0, +1,075.0, +3.6
+     - 36 min, 4.6 GB
+     - passed
+   * - bv_adm
+     - 343762f
+     - 26,243
+     -
+     -
+     -
+     - not finished, see below
+   * - bv_acct
+     - 343762f, hold margin of 3112b29
+     - 11,927
+     - 39,699
+     - +4.6, +72.6, +634.2, +14.7
+     - 35 min, 6.7 GB
+     - passed
+   * - bv_csr
+     - 9e35707
+     - 15,295
+     - 47,499
+     - +501.3, +20.4, +876.0, +26.6
+     - 129 min, 8.0 GB
+     - passed
    * - bv_pfc
-     - 4,877
-     - 12,443
-     - +463.1, +11.1
-     - routed, no DRC violation, passed
+     - 9e35707
+     - 5,181
+     - 13,155
+     - +467.6, +58.3, +1,147.1, +10.0
+     - 53 min, 4.1 GB
+     - passed
+   * - bv_stat
+     - 343762f
+     - 4,074
+     - 11,363
+     - +1,274.3, +29.1, +1,634.4, +8.8
+     - 74 min, 4.8 GB
+     - passed
    * - bv_ecn
+     - the second attempt below
      - 12,966
      - 38,458
-     - +648.5, +0.4
-     - routed, no DRC violation, passed
-   * - bv_csr
-     - 15,487
-     -
-     -
-     - not finished. Detailed routing left 5,700 violations after its first
-       pass and was still running when the figures were taken.
-   * - bv_stat
-     - 4,074
-     -
-     -
-     - not finished. Detailed routing was down to 1 violation after its
-       later optimization iterations and still running when the figures were
-       taken.
-   * - bv_commit
-     - 38,404
-     -
-     -
-     - not finished. Detailed routing left 10,288 violations after its first
-       pass and 7,834 at 30% of the first optimization iteration, when the
-       kernel stopped the router for lack of memory (13.1 GB in use) after 1 h
-       50 min of routing. In the first attempt, at 40% utilization, it had
-       6,041 violations at 80% of the first pass when it was stopped.
+     - WC setup +648.5, BC hold +0.4
+     - not recorded
+     - passed, kept
+   * - bv_pwr
+     - the second attempt below
+     - 184
+     - 683
+     - WC setup +763.2, BC hold +19.5
+     - not recorded
+     - passed, kept
 
-In the first attempt bv_csr (WC setup +568.8 ps, BC hold +29.7 ps), bv_pfc
-(+500.0 ps, +33.5 ps) and bv_pwr (+972.4 ps, +27.2 ps) passed, bv_ecn failed
-hold repair in clock-tree synthesis (worst hold -181 ps) and bv_stat did not
-finish.
+bv_ecn and bv_pwr were not laid out again. Their RTL is unchanged since commits
+2fd1a78 and fe6c8ae, and they were laid out with the hold margin of de06d7f
+and, for bv_pwr, the neighbour delay of 2d7ab41, the settings they have now.
+Their run times and peak memory were not recorded in that attempt.
 
-bv_commit was synthesized for the second attempt before the reset port of a
-unit was timed, so its layout treats ``rst_n`` as a false path.
+bv_adm did not finish. Its detailed routing left 6,921 violations after the
+first pass and was down to 3,719 at 70% of the first optimization iteration,
+with the router at 9.8 GB, when it was stopped to keep the machine's memory for
+the other units. It had run beside bv_acct, bv_csr and bv_lanes, and bv_acct's
+first detailed routing had already been stopped by the kernel for lack of
+memory at 5.3 GB. bv_acct's detailed routing was run again once bv_adm was
+stopped, and it was routed with no DRC violation and met setup (WC +9.5 ps), but one
+counter output missed BC hold by 4.1 ps. bv_acct was laid out a third time from
+clock-tree synthesis with a hold margin of 40 ps, and passed. Its run time is
+that of the flow steps of the final run, with the synthesis and placement of
+the first.
+
+Two earlier attempts laid out bv_commit whole, in place of bv_adm and bv_acct,
+and bv_top's lanes were not laid out. The first ran on the RTL before the
+clock gating of bv_commit, bv_top, bv_csr, bv_pfc and the statistics bank,
+with a minimum input delay of 50 ps and no neighbour clock delay. bv_csr
+(WC setup +568.8 ps, BC hold +29.7 ps), bv_pfc (+500.0, +33.5) and bv_pwr
+(+972.4, +27.2) passed, bv_ecn failed hold repair in clock-tree synthesis
+(worst hold -181 ps) and bv_stat did not finish. The second ran on the
+clock-gated RTL with the constraints above. bv_ecn and bv_pfc first missed BC
+hold by 3.4 ps and 9.8 ps and passed with ``HOLD_SLACK_MARGIN``, and bv_pwr
+passed with its neighbour at 50 ps. bv_stat and bv_csr did not finish, and
+bv_commit (38,404 cells after synthesis, at 30% utilization) left 7,834 router
+violations when the kernel stopped its router for lack of memory at 13.1 GB.
 
 .. list-table:: Flow settings
    :header-rows: 1
@@ -346,13 +385,14 @@ unit was timed, so its layout treats ``rst_n`` as a false path.
      - ``WC``, ``WC BC``
      - slow corner for setup, both corners for sign-off
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40 (30 for bv_commit), 0.60
-     - bv_commit left 6,041 router violations at 80% of its first detailed
-       pass at 40%
+     - 40 (30 for bv_acct), 0.60
+     - bv_commit, which held bv_acct, left 6,041 router violations at 80% of
+       its first detailed pass at 40%
    * - ``HOLD_SLACK_MARGIN``
-     - 20
+     - 20 (40 for bv_acct)
      - hold repair keeps a margin for the routed parasitics, which left
-       bv_pwr at -0.5 ps of BC hold without one
+       bv_pwr at -0.5 ps of BC hold without one, and bv_acct at -4.1 ps
+       with 20
    * - ``MACRO_PLACE_HALO``
      - ``2 2``
      -
@@ -436,30 +476,30 @@ the cells it parses from the netlist differ in number from the synthesis report.
 ``--no-synth`` reuses the netlist already in ``build/gls/``, and ``--test``
 runs one test.
 
-.. list-table:: Gate-level results, ``min`` build
+.. list-table:: Gate-level results, ``min`` build, commit 3112b29
    :header-rows: 1
 
    * - Item
      - Result
    * - netlist
-     - 75,930 cells, 7,779 flops and latches, 33 of them clock-gate latches
+     - 76,233 cells, 7,987 flops and latches, 245 of them latches
    * - ``from_x``, state at time 0
-     - all 7,779 state bits X
+     - all 7,987 state bits X
    * - ``from_x``, control outputs
      - known in every one of the 224 cycles checked after the release
    * - ``from_x``, first ready
      - all four request readies first high 19 cycles after the release (limit
        24)
    * - ``from_x``, state still X at the end
-     - 2,079 bits, all in flops without reset (``DFFHQx4``): 1,312 in
-       ``u_commit``, 194 in ``u_ecn``, 107 in ``u_stat`` and 466 in the verdict
-       and response FIFOs
+     - 2,075 bits, all in flops without reset (``DFFHQx4``): 1,312 in
+       ``u_commit``, 194 in ``u_ecn``, 103 in ``u_stat`` and 466 in the verdict
+       and response FIFOs of ``u_lanes``
    * - ``traffic``
      - passed over 2,087 cycles: 903 and 916 enqueues, 778 and 698 releases on
        lanes 0 and 1, 1,819 verdicts, 1,476 responses, 270 APB accesses and the
        PFC outputs of 2,082 cycles checked, no error
    * - run time, 8 shared cores
-     - synthesis 9 min, ``from_x`` under 1 min, ``traffic`` 8 min
+     - synthesis 5 min, ``from_x`` under 1 min, ``traffic`` about 1 min
 
 Continuous integration
 ----------------------
