@@ -1026,11 +1026,14 @@ the all-minimum and default builds.
 Results
 -------
 
-In the ``.ci/run`` of the released version, on two cores, ``make formal`` took
-1,226 s. Every proof passed except ``bv_commit_acct.prove``, which timed out
-at 600 s and was then a known issue. That task has since been replaced by
-``bv_commit_returns``. The tables below come from earlier runs, as each
-introduction says, and give the process time of each proof.
+In the ``.ci/run`` that the README reports, on eight cores, every one of the
+100 tasks of ``make formal`` passed and the target took 596 s. A run of
+``taskset -c 6,7 make formal JOBS=2`` on the same tree, on two cores while the
+other six ran a synthesis, a gate-level run and a layout, passed every task in
+815 s. An earlier ``.ci/run`` on two cores took 1,226 s, about half of it the
+600 s time-out of ``bv_commit_acct.prove``, which ``bv_commit_returns`` has
+replaced. The tables below come from earlier runs, as each introduction says,
+and give the process time of each proof.
 
 The figures of the first table, except those of ``bv_adm_enq`` and ``bv_adm_rooms``,
 come from one run of ``taskset -c 0,1 make formal`` on a machine whose eight cores were shared with other jobs at a load
