@@ -731,7 +731,8 @@ wide keeps its low ``CNT_W`` bits.
      - ``ID``
      - RO
      - ``0x42560100``
-     -
+     - ``[31:16]`` ``0x4256`` (``BV``), ``[15:8]`` major release, ``[7:0]``
+       minor release. This is release 1.0.
    * - ``0x0004``
      - ``BUILD``
      - RO
