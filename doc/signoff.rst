@@ -286,10 +286,10 @@ laid out from.
    * - bv_adm
      - 343762f
      - 26,243
-     -
-     -
-     -
-     - not finished, see below
+     - 65,756
+     - +22.2, +36.2, +989.9, +0.7
+     - 58 min, 9.7 GB
+     - passed
    * - bv_acct
      - 343762f, hold margin of 3112b29
      - 11,927
@@ -338,17 +338,17 @@ bv_ecn and bv_pwr were not laid out again. Their RTL is unchanged since commits
 and, for bv_pwr, the neighbour delay of 2d7ab41, the settings they have now.
 Their run times and peak memory were not recorded in that attempt.
 
-bv_adm did not finish. Its detailed routing left 6,921 violations after the
-first pass and was down to 3,719 at 70% of the first optimization iteration,
-with the router at 9.8 GB, when it was stopped to keep the machine's memory for
-the other units. It had run beside bv_acct, bv_csr and bv_lanes, and bv_acct's
-first detailed routing had already been stopped by the kernel for lack of
-memory at 5.3 GB. bv_acct's detailed routing was run again once bv_adm was
-stopped, and it was routed with no DRC violation and met setup (WC +9.5 ps), but one
-counter output missed BC hold by 4.1 ps. bv_acct was laid out a third time from
-clock-tree synthesis with a hold margin of 40 ps, and passed. Its run time is
-that of the flow steps of the final run, with the synthesis and placement of
-the first.
+bv_adm, bv_acct, bv_csr and bv_lanes were first routed side by side. The
+kernel stopped bv_acct's detailed routing for lack of memory at 5.3 GB, and
+bv_adm's router (9.8 GB, 3,719 violations at 70% of its first optimization
+iteration) was then stopped to leave memory for the others. bv_acct's detailed
+routing was run again beside bv_csr, and it was routed with no DRC violation
+and met setup (WC +9.5 ps), but one counter output missed BC hold by 4.1 ps.
+bv_acct was laid out a third time from clock-tree synthesis with a hold margin
+of 40 ps, and passed. bv_adm's detailed routing was then run again with no
+other layout beside it, and fell from 6,921 violations after the first pass to
+none after four optimization iterations. The run time of bv_acct and bv_adm is that of the flow steps of
+their final runs, with the earlier steps of their first runs.
 
 Two earlier attempts laid out bv_commit whole, in place of bv_adm and bv_acct,
 and bv_top's lanes were not laid out. The first ran on the RTL before the
