@@ -9,26 +9,25 @@ priority flow control requests to each MAC. The packet buffer, the egress
 scheduler and the MACs sit outside it.
 
 ```
-   enq0/1   rel0/1                                        APB4
-     |        |                                            |
- +---v--------v---+        active configuration     +------v------+
- | bv_top  S0     |<--------------------------------+   bv_csr    +--> irq
- | credits, FIFOs |                                 +--+---^---^--+
- +---+--------+---+                                    |   |   |
-     |        |                                        |   |   |
- +---v--------v------------------+   values    +-------v---+   |
- |          bv_commit            +------------>+  bv_pfc   +---+----> pfc[p]
- |  bv_adm  S1 S2 S3 (commit)    |             |  XOFF,    |   |
- |  bv_acct counters, S4 merge   |             |  timers   |   |
- +---+-----------------------+---+             +-----+-----+   |
-     |                       |                       |         |
- verdict FIFOs         +-----v-----+           +-----v-----+   |
-     |                 |  bv_ecn   +---------->+  bv_stat  +---+
-  vrd0/1               |  S4-S6    |  events   |  bank     |
-                       +-----+-----+           +-----------+
-                             |
-                      response FIFOs     bv_pwr: clock enables of every unit
-                          rsp0/1
+  enq0/1 rel0/1  vrd0/1 rsp0/1                               APB4
+    |      |       ^      ^                                    |
+ +--v------v-------+------+--+  active configuration    +------v------+
+ | bv_lanes                  |<-------------------------+   bv_csr    +--> irq
+ | S0, credits, FIFOs        |                          +--+---^---^--+
+ +--+-----------^------^-----+                             |   |   |
+    | S0        |      |                                   |   |   |
+ +--v-----------+--+   |          values         +---------v-+ |   |
+ |    bv_commit    +---+------------------------>+  bv_pfc   +-+---+--> pfc[p]
+ | bv_adm  S1-S3   |   |                         |  XOFF,    | |   |
+ | bv_acct S4      |   |                         |  timers   | |   |
+ +--+--------------+   |                         +-----+-----+ |   |
+    |                  | responses                     |       |   |
+ +--v--------+         |                         +-----v-----+ |   |
+ |  bv_ecn   +---------+                         |  bv_stat  +-+---+
+ |  S4-S6    +-------------------events--------->+  bank     |
+ +-----------+                                   +-----------+
+
+ bv_top: reset synchronizer, port packing    bv_pwr: clock enables of every unit
 ```
 
 ## Features
@@ -57,6 +56,10 @@ scheduler and the MACs sit outside it.
   (4,096 to 65,536). The shipped builds are the default (4, 8, 16384), the
   all-minimum (1, 4, 4096) and the all-maximum (8, 8, 65536).
 
+This is release 1.0, and the `ID` register reads `0x42560100`. Every feature
+above is built, each target below has its measured figure and the make target
+that measured it, and the known issues that remain are listed at the end.
+
 The behaviour at the ports and registers is specified in
 `doc/interface.rst`. The units and their signals are in
 `doc/microarchitecture.rst` and the unit documents beside it. Verification is
@@ -81,7 +84,7 @@ the Python packages and runs the CI targets.
 | `make power` | enabled-flop fraction at 10% load with the CG_FORCE comparison (also inside `make test`) | no |
 | `make synth` | OpenROAD flow synthesis of the default build, OpenSTA at the slow corner, cells per unit | no |
 | `make synth-commit` | the same for the commit path alone | no |
-| `make pnr` | the all-minimum build laid out unit by unit (`pnr-commit`, `pnr-csr`, `pnr-pfc`, `pnr-ecn`, `pnr-stat`, `pnr-pwr`) | no |
+| `make pnr` | the all-minimum build laid out unit by unit (`pnr-lanes`, `pnr-adm`, `pnr-acct`, `pnr-csr`, `pnr-pfc`, `pnr-ecn`, `pnr-stat`, `pnr-pwr`) | no |
 | `make gls` | the synthesized all-minimum netlist in Icarus, from X and with top-level traffic | no |
 
 ## Measured results
@@ -96,81 +99,61 @@ by the make target named beside it.
 | lossless drops in a three-to-one incast | 0 | 0 over 528 frames, 41 threshold crossings | `make test` (`test_top_pfc`) |
 | XOFF presented after the crossing update | within 4 cycles | 1 cycle at every crossing | `make test` (`test_top_pfc`) |
 | mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.049 points over the 18 depth points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
-| flops with an active enable at 10% load, whole block | at most 15% | mean 2.16%, 99th percentile 5.10%, worst cycle 7.54%; all-minimum 4.22%, all-maximum 1.96% | `make test` (`test_top_power`), `make power` |
-| line and branch coverage of rtl/ | 90% each, every cover point hit | 100% of lines (555), 100% of branches (446, with 4 saturation arms excluded; 99.1% with them), all 43 cover points hit | `make coverage` |
-| formal proofs | conservation, no underflow, XOFF, one answer per request | 66 proofs and tasks pass: bv_pfc XOFF and hysteresis (abc pdr, unbounded); one answer per request in order and on time for every bv_top lane (k-induction, depth 3) and readiness after reset (bounded, depth 30); conservation and counter bounds of bv_acct for batches that meet its contract (k-induction); the enqueue decision's split, charges and agreement with the specification on both lanes; the rooms it is given; the admission leaf blocks; and that a closed clock gate changes nothing, over every gate of bv_top (k-induction). `bv_commit_acct.prove` (returns never exceed their counts) times out (see known issues) | `make formal` |
-| mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 run against their killing test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
-| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +903.8 ps on the clock-gated RTL, 174,823 cells, 16,981 registers; the paths from the reset synchronizer, unbuffered before placement, are reported apart (see known issues) | `make synth` |
-| commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells | `make synth-commit` |
-| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | on the clock-gated RTL, bv_pwr (+763.2 ps WC setup, +19.5 ps BC hold), bv_pfc (+463.1, +11.1) and bv_ecn (+648.5, +0.4) routed with no DRC violation and passed; bv_stat and bv_csr still in detailed routing (1 and 5,700 violations) when the figures were taken; bv_commit not routed (see known issues) | `make pnr` |
-| gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
-| CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | 53.5 minutes for the whole `.ci/run` on 2 cores (`taskset -c 6,7`, fresh clone, empty HOME, other cores busy with layouts): lint 18 s, elab 21 s, test 27.3 min (162 tests), coverage 2 s, formal 20.4 min, mutants 5.0 min; not measured on 8 cores for this version (see known issues) | `.ci/run` |
+| flops with an active enable at 10% load, whole block | at most 15% | mean 2.15%, 99th percentile 5.09%, worst cycle 7.53%; all-minimum 4.20%, all-maximum 1.95% | `make test` (`test_top_power`), `make power` |
+| line and branch coverage of rtl/ | 90% each, every cover point hit | counted by `verilator_coverage` from the first reset release, every point of every build: 100% of line points (786 of 786), 99.4% of branch points (938 of 944, the 6 missed all in the all-maximum build), all 43 cover points hit, no exclusion | `make coverage` |
+| formal proofs | conservation, no underflow, XOFF, one answer per request | 100 tasks pass, none undecided: bv_pfc XOFF and hysteresis (abc pdr, unbounded); one answer per request in order and on time for every lane (k-induction) and readiness after reset (bounded, depth 30); conservation and counter bounds of bv_acct (k-induction); that bv_commit only hands it batches it can take, with no return larger than its count (`bv_commit_returns`, k-induction helpers and one-step lemmas) and both halves of the enqueue guarantee (`bv_commit_enq`); the enqueue decision, its rooms and the admission leaf blocks; that a closed clock gate changes nothing (k-induction); and a bounded check of the returns from reset to depth 5 and 6 | `make formal` |
+| mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 killed by their test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
+| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +909.8 ps, 175,841 cells, 16,981 registers; the paths from the reset synchronizer, unbuffered before placement, are reported apart (see known issues) | `make synth` |
+| commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells; the RTL of the commit path has not changed since this was measured | `make synth-commit` |
+| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | every unit routed with no DRC violation and passed: bv_lanes (+919.3 ps WC setup, +3.6 ps BC hold), bv_adm (+22.2, +0.7), bv_acct (+4.6, +14.7), bv_csr (+501.3, +26.6), bv_pfc (+467.6, +10.0) and bv_stat (+1,274.3, +8.8) on the final RTL, and bv_ecn (+648.5, +0.4) and bv_pwr (+763.2, +19.5) kept from an earlier layout of the same RTL and settings; the reset synchronizer and port packing of bv_top are not laid out (see known issues) | `make pnr` |
+| gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | on the final RTL: every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
+| CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | 29.4 minutes for the whole `.ci/run` on 8 cores (fresh clone, empty HOME, two layouts routing beside it): lint 13 s, elab 13 s, test 17.3 min (173 tests), coverage 10 s, formal 9.9 min, mutants 86 s. `make formal` alone on 2 cores: 13.6 minutes (815 s, `taskset -c 6,7`, the other cores busy with a synthesis, a gate-level run and a layout). The whole run was not timed on 2 cores for this version | `.ci/run` |
 
 ## Known issues
 
 Each line is a failing check, a missed target or a part not yet built, with
 its reason.
 
-- Conservation and the counter bounds are proven of bv_acct
-  (`bv_acct_update`, unbounded) for every batch that meets its batch contract,
-  and bv_commit is proven to drive such batches except for one term: that no
-  return of a batch is larger than the count it leaves, with the input window
-  of the release decision. That task (`bv_commit_acct.prove`) does not finish
-  within its 600 s limit. It runs in every `make formal` and is reported there
-  as a listed known issue, and the term is checked in simulation by
-  `a_formal_returns_covered` in every test.
-- The enqueue decision (`bv_adm_enq`) is proven to split every admitted
-  packet exactly and to charge no more than the rooms it is given, on both
-  lanes and with the first lane forwarded into the second, and those rooms are
-  proven to equal each limit less the count that the batch meets at S3
-  (`bv_adm_rooms`), with that count taken without wrapping. That no counter
-  wraps rests on the counter bounds, which are proven only for batches that
-  meet the batch contract, so the charge half of the enqueue guarantee is
-  still assumed by `bv_acct_update`. The bound checkers assert it in every
-  simulation.
-- The layout of bv_commit (38,404 cells after synthesis, at 30% utilization)
-  did not finish in either attempt. The best figure is 7,834 router
-  violations, at 30% of the first optimization iteration of the second
-  attempt, when the kernel stopped the router for lack of memory (13.1 GB on
-  a 24 GB machine shared with other builds); the first pass had left 10,288.
-  Its layout treats `rst_n` as a false path, because it was synthesized
-  before the reset port of a unit was timed. On the clock-gated RTL, bv_stat
-  (4,074 cells) and bv_csr (15,487) had not finished detailed routing when
-  the figures were taken, bv_stat at 1 violation after its later optimization iterations
-  and at 5,700 after the first pass. bv_csr passed in the first
-  attempt, on the RTL before clock gating (+568.8 ps WC setup, +29.7 ps BC
-  hold). The logic of bv_top itself (reset synchronizer, S0 registers,
-  credits and FIFOs) has no layout of its own, and each unit's ports are
-  timed against a budget (a neighbour clocked 150 ps after the port, 50 ps
-  for bv_pwr) rather than against its real neighbours.
+- The logic of bv_top itself (the reset synchronizer and the port packing) has
+  no layout of its own, and each unit's ports are timed against a budget (a
+  neighbour clocked 150 ps after the port, 50 ps for bv_pwr) rather than
+  against its real neighbours. A path that crosses a unit from input to output
+  in one cycle, as in bv_acct, gets 1.2 ns of the 3.0 ns period inside the
+  unit under that budget.
 - `make synth` leaves the paths from the reset synchronizer out of its
   figure. The synchronized reset reaches the reset term of every clock enable,
   and before placement its net is one inverter with thousands of loads, which
-  gives -58,939.8 ps on those paths. Inside each unit laid out alone the
-  reset is an input that the flow buffers and times, but the net from
-  bv_rst_sync to the units in bv_top is not laid out.
-- The default build is 174,823 cells after synthesis. The units that are far
-  larger than their function needs are u_commit (75,252 cells), u_stat
-  (31,079, most of it the 4,096-bit flop bank), u_csr (25,588) and u_pfc
-  (23,557, a threshold shift and compare for each of its 32 groups).
+  gives -58,958.4 ps on those paths. Inside each unit laid out alone the reset
+  is an input that the flow buffers and times, but the net from bv_rst_sync to
+  the units is not laid out.
+- The default build is 175,841 cells after synthesis. The units that are far
+  larger than their function needs are u_commit (74,061 cells), u_stat
+  (30,754, most of it the 4,096-bit flop bank), u_csr (25,738) and u_pfc
+  (23,660, a threshold shift and compare for each of its 32 groups).
   `make synth` reports the counts per unit.
-- Saturation of the 32-bit statistics and error counters needs about 2^32
-  events and is not reached in simulation. Those branch arms are excluded from
-  coverage with that reason and were checked by reading the RTL only.
+- The bounded check of the returns from reset (`bv_commit_bmc`) reaches depth
+  6 for four counter kinds and 5 for the group reserve and the release window.
+  A counter needs 7 cycles from reset to fill to its limit and drain again, so
+  the check falls short of that. The same term is proven without bound by
+  `bv_commit_returns`.
+- The saturation tests run on the default and all-minimum builds only,
+  because the all-maximum build keeps its statistics bank in an array with no
+  word register to deposit into. The 4 saturation branch points of that build
+  (the three error counters and the statistics write-back) and the 2 points of
+  the statistics-bank forward, which `test_top_stat_flush` also reaches only
+  on the other builds, are not hit there, and `c_four_ops_one_flow` and
+  `c_reset_under_load` are hit on the default and all-minimum builds only.
+- The model keeps the possible cut of a saturated statistic read as a range of
+  counts, so a cut that falls between two events of one cycle would be
+  accepted.
 - Clock enables that stay open without traffic: the XOFF state gate of a
   bv_pfc group is open in every cycle in which an eligible group holds cells
   (2 flops per group), and a lane's credit gate stays open while the lane is
-  full behind a stalled output (4 or 5 flops per lane). bv_pwr, bv_csr and
-  bv_pfc each keep an equal reset flag of their own.
+  full behind a stalled output (4 or 5 flops per lane).
 - The bound checkers start at the second edge after reset, so the first cycle
   after a reset is checked only through the outputs compared with the model.
 - The shared testbench can accept two requests meant for one batch at
   different edges when one lane's ready is low. The tests that need exact
   batches hold every output ready until the batch is accepted.
-- Coverage counts from time zero, so a line or branch can count as hit from
-  the register contents before the first reset.
-- The eight-core time of `.ci/run` was not measured on this version. The
-  last eight-core run, before the suite was split into shorter items, took
-  36 minutes for `make test` alone, on cores shared with a layout. On two
-  cores the whole run took 53.5 minutes, of which `make formal` took 20.4,
-  about half of it the 600 s time-out of `bv_commit_acct.prove`.
+- The ports of bv_commit and bv_pwr that carry the S0 registers and the lane
+  handshakes keep their `top_` prefix, although bv_lanes now drives them.
