@@ -267,7 +267,8 @@ Buses pack lane or index ``i`` at ``[i*W +: W]``. ``NG``, ``NQ`` and ``NP`` are
      - already limited to 10
    * - ``cfg_cg_force``
      - 1
-     - not shadowed
+     - not shadowed, read by bv_pwr and bv_stat only; the other units take
+       ``pwr_force`` from bv_pwr
    * - ``cfg_gprof_reserve``, ``cfg_gprof_hdrm_limit``, ``cfg_gprof_xon_offset``
      - ``8*CNT_W``
      -
