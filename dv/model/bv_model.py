@@ -545,13 +545,17 @@ class BvModel:
         statistic.read[slot] += value
         return True
 
-    def _read_clear(self, statistic, name, slot, edge):
-        low, high = self._unread_range(statistic, name, slot, edge - 1)
+    @staticmethod
+    def _single(name, low, high):
         if low != high:
             raise ValueError(f"{name}: the cut of an earlier saturated read is still open, so a read has no "
                              "single value")
-        self._take(statistic, name, slot, low, edge - 1, edge - 1)
         return low
+
+    def _read_clear(self, statistic, name, slot, edge):
+        value = self._single(name, *self._unread_range(statistic, name, slot, edge - 1))
+        self._take(statistic, name, slot, value, edge - 1, edge - 1)
+        return value
 
     def rc_accept(self, edge, address, value, setup_edge=None):
         """Take a read-to-clear value observed on the bus instead of the model's own read.
@@ -1024,11 +1028,7 @@ class BvModel:
 
     def unread(self, name, index=None):
         """What a read of a statistic or error counter completing at the next edge returns."""
-        low, high = self.unread_range(name, index)
-        if low != high:
-            raise ValueError(f"{name}: the cut of an earlier saturated read is still open, so a read has no "
-                             "single value")
-        return low
+        return self._single(name, *self.unread_range(name, index))
 
     def irq_status(self):
         return self._irq_status
