@@ -469,8 +469,9 @@ the edge at which ``pready`` is high.
 Every register is 32 bits at a word-aligned byte address. Bits not listed read
 as zero and ignore writes. Byte lanes follow ``pstrb``: the written value is
 ``pwdata`` in the lanes whose strobe is set and the register's value in the
-others, and every check below applies to that value. An access answers
-``pslverr`` and changes nothing when:
+others, and every check below applies to that value. In ``ERR_STATUS`` and
+``PAUSE_CLEAR`` a lane whose strobe is low writes zeros, so it clears nothing.
+An access answers ``pslverr`` and changes nothing when:
 
 - ``paddr[1:0]`` is not zero,
 - the address is not listed, or names a port at or above ``NUM_PORTS`` or a
@@ -480,7 +481,8 @@ others, and every check below applies to that value. An access answers
   set,
 - it writes a ``QUANTUM`` with a value below 16,383 or above 1,048,575.
 
-A read of ``PAUSE_CLEAR`` returns zero.
+A read that answers ``pslverr`` returns zero, and so does a read of
+``PAUSE_CLEAR``.
 
 Global registers
 ~~~~~~~~~~~~~~~~
