@@ -1,0 +1,125 @@
+module bv_sched_top_checker (
+    clk,
+    rst_n,
+    enq0_ready,
+    enq1_ready,
+    rpt_ready,
+    rxpfc_ready,
+    grant_valid,
+    grant_ready,
+    grant_queue,
+    pready
+);
+
+  parameter NUM_PORTS = 4;
+  parameter NUM_PRIOS = 8;
+  parameter NUM_CELLS = 16384;
+
+  // shared include, most of its constants belong to other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_sched_defs.vh"
+  `include "bv_sched_widths.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam READY_W = 2 + 2 * NUM_PORTS;
+
+  input clk;
+  input rst_n;
+  input enq0_ready;
+  input enq1_ready;
+  input [NUM_PORTS-1:0] rpt_ready;
+  input [NUM_PORTS-1:0] rxpfc_ready;
+  input [NUM_PORTS-1:0] grant_valid;
+  input [NUM_PORTS-1:0] grant_ready;
+  input [NUM_PORTS*QUEUE_W-1:0] grant_queue;
+  input pready;
+
+  // flops start random in simulation and take reset only at the first edge that sees it, so nothing
+  // is checked before reset has been applied once
+  reg reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire checking;
+
+  assign checking = rst_n && reset_seen;
+
+  wire [READY_W-1:0] readies;
+
+  assign readies = {rxpfc_ready, rpt_ready, enq1_ready, enq0_ready};
+
+  // reset holds every ready, pready and grant low
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      !rst_n |-> (readies == {READY_W{1'b0}}) && !pready && (grant_valid == {NUM_PORTS{1'b0}}))
+  else $error("bv_sched_top: ready, pready or grant_valid high in reset");
+
+  // readies rise one edge after release and stay high, so they track this flop exactly
+  reg released;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released <= 1'b0;
+    end else begin
+      released <= 1'b1;
+    end
+  end
+
+  a_ready_after_release :
+  assert property (@(posedge clk) disable iff (!checking) released |-> (readies == {READY_W{1'b1}}))
+  else $error("bv_sched_top: an input ready is low after it rose");
+
+  a_ready_not_early :
+  assert property (@(posedge clk) disable iff (!checking)
+      !released |-> (readies == {READY_W{1'b0}}))
+  else $error("bv_sched_top: an input ready rose before the third edge after reset");
+
+  // grant payload of the previous cycle, kept in plain registers rather than $past
+  reg [NUM_PORTS-1:0] grant_stalled;
+  reg [NUM_PORTS*QUEUE_W-1:0] grant_queue_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_stalled <= {NUM_PORTS{1'b0}};
+      grant_queue_prev <= {NUM_PORTS * QUEUE_W{1'b0}};
+    end else begin
+      grant_stalled <= grant_valid & ~grant_ready;
+      grant_queue_prev <= grant_queue;
+    end
+  end
+
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      a_grant_holds :
+      assert property (@(posedge clk) disable iff (!checking)
+          grant_stalled[port] |-> grant_valid[port]
+          && (grant_queue[port*QUEUE_W+:QUEUE_W] == grant_queue_prev[port*QUEUE_W+:QUEUE_W]))
+      else $error("bv_sched_top: grant of port %0d changed before it was taken", port);
+    end
+  endgenerate
+
+endmodule
+
+bind bv_sched_top bv_sched_top_checker #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS),
+    .NUM_CELLS(NUM_CELLS)
+) u_bv_sched_top_checker (
+    .clk        (clk_core),
+    .rst_n      (rst_n),
+    .enq0_ready (enq0_ready),
+    .enq1_ready (enq1_ready),
+    .rpt_ready  (rpt_ready),
+    .rxpfc_ready(rxpfc_ready),
+    .grant_valid(grant_valid),
+    .grant_ready(grant_ready),
+    .grant_queue(grant_queue),
+    .pready     (pready)
+);
