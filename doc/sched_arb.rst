@@ -86,16 +86,18 @@ pick at 32, because the FIFO has no full flag.
 Timing
 ------
 
-The expected critical path starts at a node deficit flop, goes through the
-``DEFICIT_W + 1``-bit addition of deficit and quantum for the ``boost`` mask,
-the 4-way node pick and its refill flag, and ends at the select of a queue
-deficit's refill result, through the refill enable of that flop. The parallel
-queue-level path (queue deficit add, 8-way pick, 4-to-1 select by the node
-grant, index encode) ends at the grant register, the FIFO write data and the
-queue pointers. Each holds one add of 23 bits, about 0.8 ns at the ASAP7 slow
-corner, and a few levels of priority logic, inside the 3.0 ns cycle.
-``arb_pick_valid`` and ``arb_pick_queue`` also leave the unit for the count
-decrement in ``bv_sched_backlog``.
+The critical path starts at a node deficit flop, goes through the
+``DEFICIT_W + 1``-bit addition of deficit and quantum for the ``boost`` mask and
+the 4-way node pick, and ends at the select of a queue deficit's refill result,
+because the node grant gates the queue-level refill of every queue. The
+parallel queue-level path (queue deficit add, 8-way pick, 4-to-1 select by the
+node grant, index encode) ends at the grant register, the FIFO head and the
+queue pointers. Each holds one add of 23 bits and a few levels of priority
+logic. Mapped by ABC to the ASAP7 slow-corner RVT cells without wire load, the
+first path takes about 2.1 ns of logic and ``arb_pick_queue`` settles after
+about 1.7 ns, inside the 3.0 ns cycle. ``arb_pick_valid`` and
+``arb_pick_queue`` also leave the unit for the count update in
+``bv_sched_backlog``, which adds the count adder to that path.
 
 Idle behaviour
 --------------
@@ -129,7 +131,7 @@ Internal state
      - ``$clog2(NUM_PRIOS)``
      - ``NUM_PRIOS - 1``
      - a DWRR queue pick in node ``n``
-   * - ``arb_node_ptr``
+   * - ``arb_node_ptr_q``
      - 2
      - 3
      - a DWRR node pick

@@ -31,11 +31,11 @@ module bv_sched_arb #(
 
   `include "bv_sched_defs.vh"
 
-  localparam QPTR_W = (NUM_PRIOS > 1) ? $clog2(NUM_PRIOS) : 1;
-  localparam NPTR_W = $clog2(NUM_NODES);
+  localparam QUEUE_PTR_W = (NUM_PRIOS > 1) ? $clog2(NUM_PRIOS) : 1;
+  localparam NODE_PTR_W = $clog2(NUM_NODES);
   localparam [31:0] QUEUE_LAST_VALUE = NUM_PRIOS - 1;
-  localparam [QPTR_W-1:0] QUEUE_PTR_RESET = QUEUE_LAST_VALUE[QPTR_W-1:0];
-  localparam [NPTR_W-1:0] NODE_PTR_RESET = {NPTR_W{1'b1}};
+  localparam [QUEUE_PTR_W-1:0] QUEUE_PTR_RESET = QUEUE_LAST_VALUE[QUEUE_PTR_W-1:0];
+  localparam [NODE_PTR_W-1:0] NODE_PTR_RESET = {NODE_PTR_W{1'b1}};
   localparam [31:0] OUT_DEPTH_VALUE = OUT_DEPTH;
   localparam [OUT_CNT_W-1:0] OUT_FULL = OUT_DEPTH_VALUE[OUT_CNT_W-1:0];
 
@@ -69,16 +69,16 @@ module bv_sched_arb #(
   reg arb_grant_valid_q;
   reg [QUEUE_W-1:0] arb_grant_queue_q;
   reg [OUT_CNT_W-1:0] arb_outstanding_q;
-  reg [NPTR_W-1:0] arb_node_ptr;
+  reg [NODE_PTR_W-1:0] arb_node_ptr_q;
   wire arb_can_pick;
   wire arb_grant_free;
 
-  // eligibility
+  // queue eligibility
   wire [NUM_PRIOS-1:0] arb_queue_eligible;
 
   assign arb_queue_eligible = backlog_nonempty & ~pause_paused & shaper_conform;
 
-  // report intake, the head of the outstanding list is the reported grant
+  // report intake
   wire arb_list_empty;
   wire [QUEUE_W-1:0] arb_list_head;
   wire arb_list_pop;
@@ -143,7 +143,7 @@ module bv_sched_arb #(
     end
   endgenerate
 
-  // queue-level picks of every node side by side, and the node deficits
+  // queue picks and node deficits
   wire [NUM_NODES-1:0] arb_node_eligible;
   wire [NUM_NODES-1:0] arb_node_positive;
   wire [NUM_NODES-1:0] arb_node_boost;
@@ -154,7 +154,7 @@ module bv_sched_arb #(
   wire arb_node_dwrr;
   wire arb_node_level_refill;
   wire [QUEUE_W-1:0] arb_pick_queue_index;
-  wire [NPTR_W-1:0] arb_pick_node_index;
+  wire [NODE_PTR_W-1:0] arb_pick_node_index;
 
   genvar n;
   generate
@@ -167,7 +167,7 @@ module bv_sched_arb #(
       wire empty;
       wire charge;
       reg [DEFICIT_W-1:0] deficit;
-      reg [QPTR_W-1:0] queue_ptr;
+      reg [QUEUE_PTR_W-1:0] queue_ptr;
 
       for (q = 0; q < NUM_PRIOS; q = q + 1) begin : g_member
         assign member[q] = (cfg_queue_node[q*NODE_W+:NODE_W] == NODE_ID);
@@ -180,7 +180,7 @@ module bv_sched_arb #(
 
       bv_sched_pick #(
           .N(NUM_PRIOS),
-          .PTR_W(QPTR_W)
+          .PTR_W(QUEUE_PTR_W)
       ) u_pick (
           .eligible(eligible),
           .strict(cfg_queue_strict),
@@ -194,6 +194,7 @@ module bv_sched_arb #(
 
       // node deficit
       assign charge = arb_charge_valid && (arb_charge_node == NODE_ID);
+      assign arb_node_refill[n] = arb_pick_valid && arb_node_level_refill && arb_node_eligible[n];
 
       bv_sched_deficit u_deficit (
           .deficit(deficit),
@@ -217,38 +218,37 @@ module bv_sched_arb #(
         end
       end
 
-      // queue pointer, moved by a dwrr pick of this node only
+      assign arb_node_deficit[n*DEFICIT_W+:DEFICIT_W] = deficit;
+
+      // queue pointer
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           queue_ptr <= QUEUE_PTR_RESET;
         end else if (arb_pick_valid && arb_node_grant[n] && arb_queue_dwrr[n]) begin
-          queue_ptr <= arb_pick_queue_index[QPTR_W-1:0];
+          queue_ptr <= arb_pick_queue_index[QUEUE_PTR_W-1:0];
         end
       end
-
-      assign arb_node_refill[n] = arb_pick_valid && arb_node_level_refill && arb_node_eligible[n];
-      assign arb_node_deficit[n*DEFICIT_W+:DEFICIT_W] = deficit;
     end
   endgenerate
 
   // node-level pick
-  wire [NUM_PRIOS-1:0] arb_pick_grant;
-
   bv_sched_pick #(
       .N(NUM_NODES),
-      .PTR_W(NPTR_W)
+      .PTR_W(NODE_PTR_W)
   ) u_node_pick (
       .eligible(arb_node_eligible),
       .strict(cfg_node_strict),
       .positive(arb_node_positive),
       .boost(arb_node_boost),
-      .ptr(arb_node_ptr),
+      .ptr(arb_node_ptr_q),
       .grant(arb_node_grant),
       .dwrr(arb_node_dwrr),
       .refill(arb_node_level_refill)
   );
 
-  // the node pick selects one of the queue picks
+  // queue pick of the chosen node
+  wire [NUM_PRIOS-1:0] arb_pick_grant;
+
   generate
     for (q = 0; q < NUM_PRIOS; q = q + 1) begin : g_select
       wire [NUM_NODES-1:0] selected;
@@ -273,7 +273,7 @@ module bv_sched_arb #(
 
   bv_sched_encode #(
       .N(NUM_NODES),
-      .INDEX_W(NPTR_W)
+      .INDEX_W(NODE_PTR_W)
   ) u_node_encode (
       .onehot(arb_node_grant),
       .index (arb_pick_node_index)
@@ -288,9 +288,9 @@ module bv_sched_arb #(
   // node pointer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_node_ptr <= NODE_PTR_RESET;
+      arb_node_ptr_q <= NODE_PTR_RESET;
     end else if (arb_pick_valid && arb_node_dwrr) begin
-      arb_node_ptr <= arb_pick_node_index;
+      arb_node_ptr_q <= arb_pick_node_index;
     end
   end
 
@@ -311,7 +311,7 @@ module bv_sched_arb #(
     end
   end
 
-  // outstanding count and list
+  // a separate count gates the pick at 32 because the list has no full flag
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_outstanding_q <= {OUT_CNT_W{1'b0}};

@@ -41,7 +41,7 @@ module bv_sched_deficit (
   wire [DEFICIT_W-1:0] plain_next;
   wire [DEFICIT_W-1:0] refill_next;
 
-  // operands, every sum fits one bit above the deficit
+  // one bit above the deficit holds every sum before saturation
   assign deficit_ext = {deficit[DEFICIT_W-1], deficit};
   assign quantum_ext = {{(SUM_W - QUANTUM_W) {1'b0}}, quantum};
   assign charge_ext = charge ? {{(SUM_W - LEN_W) {1'b0}}, len} : {SUM_W{1'b0}};
@@ -51,7 +51,7 @@ module bv_sched_deficit (
   assign boost_sum = deficit_ext + quantum_ext;
   assign boost = !boost_sum[SUM_W-1] && (|boost_sum);
 
-  // both outcomes of the refill, each saturated
+  // both refill outcomes
   assign plain_sum = deficit_ext - charge_ext;
   assign refill_sum = deficit_ext + quantum_ext - charge_ext;
 
@@ -60,11 +60,11 @@ module bv_sched_deficit (
   assign refill_sat = (refill_sum[SUM_W-1] == refill_sum[SUM_W-2]) ? refill_sum[DEFICIT_W-1:0] :
                       refill_sum[SUM_W-1] ? DEFICIT_MIN : DEFICIT_MAX;
 
-  // an empty member forfeits a positive result
+  // clear when empty
   assign plain_next = (empty && !plain_sat[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : plain_sat;
   assign refill_next = (empty && !refill_sat[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : refill_sat;
 
-  // the refill arrives last, from the pick
+  // the refill flag comes late from the pick and selects between finished results
   assign deficit_next = refill ? refill_next : plain_next;
   assign update = !strict && (charge || refill || (empty && positive));
 

@@ -9,7 +9,7 @@ module bv_sched_encode #(
   input [N-1:0] onehot;
   output [INDEX_W-1:0] index;
 
-  // each index bit is the or of the members that have it set
+  // one-hot to index
   genvar b;
   genvar i;
   generate

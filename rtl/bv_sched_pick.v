@@ -35,7 +35,7 @@ module bv_sched_pick #(
   wire has_positive;
   wire has_boost;
 
-  // highest strict member, as the lowest bit of the reversed vector
+  // the highest strict member is the lowest set bit of the reversed vector
   assign strict_req = eligible & strict;
 
   genvar i;
@@ -48,7 +48,7 @@ module bv_sched_pick #(
 
   assign strict_rev_low = strict_rev & (~strict_rev + 1'b1);
 
-  // three rotate-priority picks side by side
+  // rotate-priority picks
   assign dwrr_req = eligible & ~strict;
   assign positive_req = dwrr_req & positive;
   assign boost_req = dwrr_req & boost;
@@ -80,7 +80,7 @@ module bv_sched_pick #(
       .grant(any_grant)
   );
 
-  // strict, then positive deficit, then refill
+  // grant select and flags
   assign has_strict = |strict_req;
   assign has_positive = |positive_req;
   assign has_boost = |boost_req;

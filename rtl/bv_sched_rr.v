@@ -11,7 +11,7 @@ module bv_sched_rr #(
   input [PTR_W-1:0] ptr;
   output [N-1:0] grant;
 
-  // members after the pointer, member 0 never is
+  // members after the pointer
   wire [N-1:0] after_ptr;
 
   assign after_ptr[0] = 1'b0;
@@ -25,7 +25,7 @@ module bv_sched_rr #(
     end
   endgenerate
 
-  // lowest member after the pointer, else lowest member
+  // first request after the pointer
   wire [N-1:0] upper_req;
   wire [N-1:0] upper_grant;
   wire [N-1:0] wrap_grant;

@@ -69,8 +69,7 @@ module bv_sched_arb_checker (
   input [NUM_NODES-1:0] arb_node_update;
   input [NUM_NODES*DEFICIT_W-1:0] arb_node_deficit_next;
 
-  // flops start random in simulation and take reset only at the first edge that sees it, so nothing
-  // is checked before reset has been applied once
+  // nothing is checked before the first reset because flops start random in simulation
   reg reset_seen;
 
   initial reset_seen = 1'b0;
@@ -102,7 +101,7 @@ module bv_sched_arb_checker (
     end
   end
 
-  // eligibility and the level rule, from the inputs
+  // eligibility and level rule
   logic [NUM_PRIOS-1:0] queue_eligible;
   logic [NUM_NODES-1:0] node_eligible;
   logic [NUM_NODES-1:0] node_empty;
@@ -169,7 +168,7 @@ module bv_sched_arb_checker (
     queue_refill = arb_pick_valid && !queue_strict_any && !queue_positive_any;
   end
 
-  // expected deficit of every member at the next edge
+  // expected next deficits
   function automatic integer deficit_after(integer deficit, integer gain, integer charge,
                                            logic empty);
     integer sum;
@@ -213,7 +212,7 @@ module bv_sched_arb_checker (
     end
   end
 
-  // a port picks exactly when it can, and only an eligible queue
+  // pick valid and eligibility
   a_pick_when_able :
   assert property (@(posedge clk) disable iff (!checking) arb_pick_valid == can_pick)
   else
@@ -224,7 +223,7 @@ module bv_sched_arb_checker (
       arb_pick_valid |-> (pick_index < NUM_PRIOS) && queue_eligible[pick_index])
   else $error("bv_sched_arb: pick of queue %0d, which is not eligible", arb_pick_queue);
 
-  // strict members first, highest index
+  // strict picks
   a_node_strict :
   assert property (@(posedge clk) disable iff (!checking)
       arb_pick_valid && node_strict_any |-> picked_node == node_strict_top)
@@ -235,7 +234,7 @@ module bv_sched_arb_checker (
       arb_pick_valid && queue_strict_any |-> arb_pick_queue == queue_strict_top)
   else $error("bv_sched_arb: strict queue %0d passed over", queue_strict_top);
 
-  // dwrr picks prefer a positive deficit, and in a refill a positive deficit plus quantum
+  // dwrr picks
   a_node_positive :
   assert property (@(posedge clk) disable iff (!checking)
       arb_pick_valid && !node_strict_any && node_positive_any |-> node_deficit[picked_node] > 0)
@@ -276,7 +275,7 @@ module bv_sched_arb_checker (
       (!arb_charge_valid || arb_charge_len == rpt_len))
   else $error("bv_sched_arb: report outcome does not match the outstanding count");
 
-  // grant register holds while presented and not taken
+  // grant held until taken
   reg held;
   reg [QUEUE_W-1:0] held_queue;
 
@@ -295,7 +294,7 @@ module bv_sched_arb_checker (
       held |-> arb_grant_valid && (arb_grant_queue == held_queue))
   else $error("bv_sched_arb: grant changed while presented and not taken");
 
-  // deficits follow the saturating update and hold still when idle
+  // deficit updates
   a_queue_deficit_next :
   assert property (@(posedge clk) disable iff (!checking) &queue_next_ok)
   else $error("bv_sched_arb: queue deficit update wrong, members ok %b", queue_next_ok);

@@ -50,10 +50,11 @@ DEFICIT_W = 22
 DEFICIT_HIGH = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_LOW = -(1 << (DEFICIT_W - 1))
 QUANTUM_W = 20
+NODE_W = 2
 LEN_W = 14
 
 
-# reference model of one port, from the scheduling rules of the specification
+# reference model of one port
 
 def first_after(members, ptr, size):
     for step in range(1, size + 1):
@@ -202,7 +203,7 @@ def drive_config(dut, cfg):
     dut.cfg_node_strict.value = pack(cfg["node_strict"], 1)
     dut.cfg_node_quantum.value = pack(cfg["node_quantum"], QUANTUM_W)
     dut.cfg_queue_strict.value = pack(cfg["queue_strict"], 1)
-    dut.cfg_queue_node.value = pack(cfg["queue_node"], 2)
+    dut.cfg_queue_node.value = pack(cfg["queue_node"], NODE_W)
     dut.cfg_queue_quantum.value = pack(cfg["queue_quantum"], QUANTUM_W)
 
 
@@ -243,7 +244,7 @@ async def bench(dut):
         await FallingEdge(dut.clk)
 
         if cycle == cycles // 2:
-            # reset under traffic, the checker keeps watching
+            # reset under traffic
             dut.rst_n.value = 0
             await FallingEdge(dut.clk)
             dut.rst_n.value = 1
