@@ -320,6 +320,18 @@ module bv_sched_arb #(
     end
   end
 
+  // the list's gates stay open through reset, so a simulation that starts with the reset
+  // already low, and so sees no falling edge, still clears the flops behind them
+  reg arb_list_force_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_list_force_q <= 1'b1;
+    end else begin
+      arb_list_force_q <= 1'b0;
+    end
+  end
+
   bv_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(OUT_DEPTH),
@@ -327,7 +339,7 @@ module bv_sched_arb #(
   ) u_list (
       .clk(clk),
       .rst_n(rst_n),
-      .gate_force(1'b0),
+      .gate_force(arb_list_force_q),
       .wr_en(arb_pick_valid),
       .wr_data(arb_pick_queue_index),
       .rd_en(arb_list_pop),
