@@ -172,9 +172,9 @@ def build_sources():
     return configs + sources + checkers + hooks, includes, defines
 
 
-def _stamp(sources, includes, defines, parameters):
+def _stamp(sources, includes, defines, parameters, args=None):
     digest = hashlib.sha256()
-    for item in build_args() + sorted("%s=%s" % kv for kv in parameters.items()) + \
+    for item in (build_args() if args is None else args) + sorted("%s=%s" % kv for kv in parameters.items()) + \
             sorted("%s=%s" % kv for kv in defines.items()):
         digest.update(item.encode())
     headers = []
@@ -194,20 +194,38 @@ def _tail(path, lines=60):
     return "\n".join(text[-lines:]) + "\n(full log: %s)" % path
 
 
-def build(name, waves=False):
-    """Build bv_top for one of BUILDS into build/sim/<name>, once per change of its inputs."""
+class Bench:
+    """A top level with its builds: where they go, what they compile and whether they count coverage."""
+
+    def __init__(self, toplevel, root, builds, sources, args, coverage):
+        self.toplevel = toplevel
+        self.root = root
+        self.builds = builds
+        self.sources = sources
+        self.args = args
+        self.coverage = coverage
+
+
+def top_bench():
+    return Bench(TOPLEVEL, BUILD_ROOT, BUILDS, build_sources, build_args, COVERAGE)
+
+
+def build(name, waves=False, bench=None):
+    """Build a bench's top level (bv_top by default) for one of its builds, once per change of its inputs."""
     from cocotb_tools import runner as cocotb_runner
 
+    bench = bench or top_bench()
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     waves = waves or os.environ.get("WAVES") == "1"
-    parameters = BUILDS[name]
-    build_dir = BUILD_ROOT / name
-    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
-    with FileLock(str(BUILD_ROOT / (name + ".lock"))):
-        sources, includes, defines = build_sources()
-        stamp = _stamp(sources, includes, defines, dict(parameters, WAVES=int(waves), MAKE=MAKE_OPTIONS))
+    parameters = bench.builds[name]
+    build_dir = bench.root / name
+    bench.root.mkdir(parents=True, exist_ok=True)
+    with FileLock(str(bench.root / (name + ".lock"))):
+        sources, includes, defines = bench.sources()
+        args = bench.args()
+        stamp = _stamp(sources, includes, defines, dict(parameters, WAVES=int(waves), MAKE=MAKE_OPTIONS), args)
         stamp_file = build_dir / "build.stamp"
-        executable = build_dir / TOPLEVEL
+        executable = build_dir / bench.toplevel
         simulator = cocotb_runner.get_runner("verilator")
         if not (executable.exists() and stamp_file.exists() and stamp_file.read_text() == stamp):
             if stamp_file.exists():
@@ -220,8 +238,8 @@ def build(name, waves=False):
                         includes=includes,
                         defines=defines,
                         parameters=parameters,
-                        build_args=build_args(),
-                        hdl_toplevel=TOPLEVEL,
+                        build_args=args,
+                        hdl_toplevel=bench.toplevel,
                         build_dir=build_dir,
                         timescale=("1ns", "1ps"),
                         waves=waves,
@@ -233,17 +251,18 @@ def build(name, waves=False):
     return simulator, build_dir
 
 
-def run(name, module, testcase, seed, waves=False):
+def run(name, module, testcase, seed, waves=False, bench=None):
     """Run one cocotb test of a test module on a build, each run in its own folder."""
+    bench = bench or top_bench()
     waves = waves or os.environ.get("WAVES") == "1"
-    simulator, build_dir = build(name, waves)
-    parameters = BUILDS[name]
+    simulator, build_dir = build(name, waves, bench)
+    parameters = bench.builds[name]
     test_dir = build_dir / "run" / ("%s.%s" % (module, testcase))
     env = {"BV_BUILD": name, "BV_SEED": str(seed)}
     env.update({"BV_" + key: str(value) for key, value in parameters.items()})
     log_file = test_dir / "sim.log"
     plusargs = ["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
-    if COVERAGE:
+    if bench.coverage:
         coverage_file = COVERAGE_ROOT / "top" / name / ("%s.%s.dat" % (module, testcase))
         coverage_file.parent.mkdir(parents=True, exist_ok=True)
         if coverage_file.exists():
@@ -252,7 +271,7 @@ def run(name, module, testcase, seed, waves=False):
     try:
         simulator.test(
             test_module=module,
-            hdl_toplevel=TOPLEVEL,
+            hdl_toplevel=bench.toplevel,
             hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
