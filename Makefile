@@ -17,17 +17,29 @@ export BV_TOP ?= bv_top
 LINT := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 ELAB := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test coverage formal mutants power synth synth-commit gls pnr clean $(LINT) $(ELAB)
+# bv_sched has the same three builds, named sched-<build> in build/
+SCHED_ENV := BV_FLIST=rtl/sched.f BV_TOP=bv_sched_top
+SCHED_LINT := $(foreach b,$(BUILDS),lint-verilator-sched-$(b) lint-slang-sched-$(b))
+SCHED_ELAB := $(addprefix elab-sched-,$(BUILDS))
 
-lint: $(LINT)
+.PHONY: lint elab test coverage formal mutants power synth synth-sched synth-commit gls pnr clean \
+	$(LINT) $(ELAB) $(SCHED_LINT) $(SCHED_ELAB)
+
+lint: $(LINT) $(SCHED_LINT)
 
 $(LINT): lint-%:
 	scripts/lint.sh $(subst -, ,$*) $(PARAMS_$(lastword $(subst -, ,$*)))
 
-elab: $(ELAB)
+$(SCHED_LINT): lint-%:
+	$(SCHED_ENV) scripts/lint.sh $(word 1,$(subst -, ,$*)) sched-$(word 3,$(subst -, ,$*)) $(PARAMS_$(word 3,$(subst -, ,$*)))
+
+elab: $(ELAB) $(SCHED_ELAB)
 
 $(ELAB): elab-%:
 	scripts/elab.sh $* $(PARAMS_$*)
+
+$(SCHED_ELAB): elab-sched-%:
+	$(SCHED_ENV) scripts/elab.sh sched-$* $(PARAMS_$*)
 
 # every test run leaves its coverage under build/coverage, so an older run is cleared first
 test:
@@ -50,6 +62,9 @@ power:
 
 synth:
 	syn/run_synth.sh synth default $(PARAMS_default)
+
+synth-sched:
+	$(SCHED_ENV) syn/run_synth.sh synth sched-default $(PARAMS_default)
 
 synth-commit:
 	syn/commit/run.sh

@@ -9,6 +9,8 @@ unit=${6:-top}
 if [ "$unit" != top ]; then
   export DESIGN_NAME=bv_$unit BV_FLIST=rtl/$unit.f
   build=$build-$unit
+elif [ "${BV_TOP:-bv_top}" != bv_top ]; then
+  export DESIGN_NAME=$BV_TOP
 fi
 work=$PWD/build/syn
 reports=$work/reports/asap7/belvedere/$build
@@ -25,7 +27,14 @@ flow=(make -f "${FLOW_HOME:?}/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
 # unit cell counts: the flow's synthesis script again, with SYNTH_KEEP_MODULES on the units and
 # its own folders, so the timed flat netlist is left alone. module names carry a $, which make
 # would expand, so they are looked up and set inside yosys.
-units=(u_lanes u_commit u_csr u_pfc u_ecn u_stat u_pwr)
+case ${DESIGN_NAME:-bv_top} in
+  bv_top) units=(u_lanes u_commit u_csr u_pfc u_ecn u_stat u_pwr) ;;
+  bv_sched_top)
+    units=(u_csr u_backlog u_shaper u_pause)
+    for ((port = 0; port < $3; port++)); do units+=("g_port[$port].u_arb"); done
+    ;;
+  *) units=() ;;
+esac
 
 unit_report() {
   local out=$work/units/$build
