@@ -22,6 +22,16 @@ TARGET = 30
 WAIVER_LIMIT = 2
 SHUF = 'shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:"$0" -nosalt </dev/zero 2>/dev/null)'
 UNITS = ["bv_commit", "bv_adm", "bv_acct", "bv_csr", "bv_top", "bv_pfc", "bv_ecn", "bv_stat", "bv_pwr"]
+SCHED_UNITS = ["bv_sched_top", "bv_sched_csr", "bv_sched_backlog", "bv_sched_shaper", "bv_sched_pause", "bv_sched_arb"]
+# the arbiter's leaf modules are drawn and counted as the arbiter
+SCHED_LEAVES = {"bv_sched_deficit": "bv_sched_arb", "bv_sched_encode": "bv_sched_arb",
+                "bv_sched_pick": "bv_sched_arb", "bv_sched_rr": "bv_sched_arb"}
+
+# each block draws its own TARGET rows into the one table, with draw notes of its own
+BLOCKS = {
+    "engine": {"flist": "rtl/bv.f", "units": UNITS, "leaves": {}, "note": "# draw "},
+    "sched": {"flist": "rtl/sched.f", "units": SCHED_UNITS, "leaves": SCHED_LEAVES, "note": "# sched draw "},
+}
 OPERATORS = ["eq_ne", "lt_le", "and_or", "add_sub", "invert_cond", "stuck_enable", "off_by_one"]
 
 # states of a row: the first three stand, the last two have left the table
@@ -42,11 +52,13 @@ SUGGESTED = {
     "bv_csr": "dv/tests/test_top_apb.py::test_apb_map[min-602]",
 }
 SUGGESTED_OTHER = "dv/tests/test_top_random.py::test_random_lossy[min-102]"
+SUGGESTED_SCHED = "dv/bv_sched/tests/test_sched_random.py::test_random[min-5102]"
 
 # testbenches: test folder, build folder and executable per build name
 BENCHES = {
     "top": ("dv/tests/", "build/sim/{build}", "bv_top"),
     "commit": ("dv/unit/commit/", "build/unit_commit/{build}", "bv_commit"),
+    "sched": ("dv/bv_sched/tests/", "build/sim_sched/{build}", "bv_sched_top"),
 }
 BUILD_NAMES = ("default", "min", "max")
 
@@ -73,6 +85,9 @@ class Recorder:
 cocotb_tools.runner.get_runner = lambda name: Recorder()
 if bench == "top":
     from tb import runner as tb
+elif bench == "sched":
+    sys.path[:0] = ["dv/bv_sched"]
+    import sched_runner as tb
 else:
     import test_commit as tb
 tb.build(build)
@@ -201,10 +216,24 @@ def write_table(path, notes, rows):
     path.write_text("\n".join(lines) + "\n")
 
 
+def block_of(unit):
+    """sched for a unit of the scheduler, engine for every other"""
+    return "sched" if unit in SCHED_UNITS else "engine"
+
+
+def unit_of(name, block):
+    stem = Path(name).stem
+    stem = BLOCKS[block]["leaves"].get(stem, stem)
+    return next((u for u in BLOCKS[block]["units"] if stem == u or stem.startswith(u + "_")), stem)
+
+
 def unit_files(args):
     if args.files:
         return args.files
-    flist = (ROOT / os.environ.get("BV_FLIST", "rtl/bv.f")).read_text().split()
+    flist = BLOCKS[args.block]["flist"]
+    if args.block == "engine":
+        flist = os.environ.get("BV_FLIST", flist)
+    flist = (ROOT / flist).read_text().split()
     return [f for f in flist if not f.startswith("+") and not f.startswith("rtl/common/")]
 
 
@@ -214,7 +243,7 @@ def code_of(text):
 
 def draw(args):
     notes, rows = read_table(args.table)
-    standing = [row for row in rows if row["state"] in STANDING]
+    standing = [row for row in rows if row["state"] in STANDING and block_of(row["unit"]) == args.block]
     taken = {(row["file"], row["old"]) for row in rows}
     need = {"control": TARGET // 2, "data": TARGET - TARGET // 2}
     for row in standing:
@@ -226,7 +255,11 @@ def draw(args):
         print(f"mutants: {len(standing)} rows stand, nothing to draw")
         return
     candidates = []
-    for name in unit_files(args):
+    files = unit_files(args)
+    stray = [name for name in files if unit_of(name, args.block) not in BLOCKS[args.block]["units"]]
+    if stray and args.block == "sched":
+        sys.exit(f"mutants: no unit of {args.block} for {', '.join(stray)}")
+    for name in files:
         for number, text in enumerate((ROOT / name).read_text().splitlines(), 1):
             code = code_of(text)
             if not code.strip() or "\t" in code or SKIP.search(code) or (name, code.strip()) in taken:
@@ -256,13 +289,13 @@ def draw(args):
             new = mutate(code, OPERATORS[(index + step) % len(OPERATORS)], index)
             if new:
                 break
-        stem = Path(name).stem
-        unit = next((u for u in UNITS if stem == u or stem.startswith(u + "_")), stem)
+        unit = unit_of(name, args.block)
+        test = SUGGESTED_SCHED if args.block == "sched" else SUGGESTED.get(unit, SUGGESTED_OTHER)
         added.append({"id": f"m{index + 1:03d}", "unit": unit, "file": name, "line": number,
-                      "old": code.strip(), "new": new.strip(), "test": SUGGESTED.get(unit, SUGGESTED_OTHER),
-                      "state": "stands", "reason": ""})
-    number = sum(note.startswith("# draw ") for note in notes) + 1
-    notes.append(f"# draw {number}: {len(added)} rows ({wanted['control']} control, {wanted['data']} data) "
+                      "old": code.strip(), "new": new.strip(), "test": test, "state": "stands", "reason": ""})
+    note = BLOCKS[args.block]["note"]
+    number = sum(text.startswith(note) for text in notes) + 1
+    notes.append(f"{note}{number}: {len(added)} rows ({wanted['control']} control, {wanted['data']} data) "
                  f"from {len(candidates)} lines, seed {args.seed}, order from {SHUF.replace('$0', args.seed)}")
     write_table(args.table, notes, rows + added)
     print(f"mutants: {len(added)} rows added to {args.table}")
@@ -660,9 +693,10 @@ def run(args):
                 shutil.copy(copy / row["file"], mutant)
             placed[row["id"]] = apply_plain(copy / "mutant", row)
             # the proof reads the gate through this file list, which names the mutated copy
-            flist = (copy / "rtl/bv.f").read_text().split("\n")
+            listed = BLOCKS[block_of(row["unit"])]["flist"]
+            flist = (copy / listed).read_text().split("\n")
             flist = [f"mutant/{line}" if line.strip() == row["file"] else line for line in flist]
-            (copy / "mutant/bv.f").write_text("\n".join(flist))
+            (copy / "mutant" / Path(listed).name).write_text("\n".join(flist))
             continue
         placed[row["id"]] = apply_plain(copy, row)
         if placed[row["id"]] is None:
@@ -775,8 +809,11 @@ def run(args):
     killed = sum(any(result[0] in ("killed", "proved") for result in outcome[row["id"]]) for row in selected)
     print(f"mutants: {killed} of {len(selected)} rows killed or proved, {len(standing)} rows stand, "
           f"{elapsed:.0f} s with {args.jobs} jobs")
-    if not (args.units or args.ids or args.tests) and len(standing) != TARGET:
-        failed.append(f"{len(standing)} rows stand instead of {TARGET}")
+    if not (args.units or args.ids or args.tests):
+        for name in BLOCKS:
+            count = sum(block_of(row["unit"]) == name for row in standing)
+            if count != TARGET:
+                failed.append(f"{count} rows of {name} stand instead of {TARGET}")
     if args.prune:
         prune(args.table, notes, rows, outcome)
     for line in failed:
@@ -850,6 +887,7 @@ draw_parser = commands.add_parser("draw")
 draw_parser.add_argument("--count", type=int)
 draw_parser.add_argument("--seed", default=SEED)
 draw_parser.add_argument("--files", nargs="*")
+draw_parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
 run_parser = commands.add_parser("run")
 run_parser.add_argument("--jobs", type=int, default=2)
 run_parser.add_argument("--timeout", type=int, default=600)
