@@ -6,7 +6,8 @@ cases through it. A second set of cases was raised later against the same
 architecture. Each row gives the failing case, its severity, the change made
 or the reason for none, and the test or run that covers it. A third review,
 of the RTL, read the clock enables that the units form from their own
-registers.
+registers. The architecture of the egress scheduler bv_sched had a review of
+its own before its design began.
 
 First review
 ------------
@@ -167,6 +168,76 @@ Second review
      - The average is always stored with 10 fraction bits, and the weight
        scales the update instead.
      - ``test_top_ecn`` (``weight_change``)
+
+Egress scheduler review
+-----------------------
+
+The architecture of bv_sched was reviewed before its design began, by working
+concrete cases through it in ordinary operation, at its limits and mode
+changes, and against its budgets. Each finding changed the architecture before
+the specification was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DS1
+     - A DWRR refill that picks the next member whatever its deficit gives a
+       member with quantum 1,000 a third of the bytes beside one with 3,000
+       at 1,500-byte packets, and its deficit falls until it wraps and the
+       member takes every pick. The same holds at the node level.
+     - high
+     - In a refill cycle the pick goes to the next member whose deficit plus
+       quantum is above zero, and to the next eligible member only when none
+       is. Every quantum is at least 16,383 bytes, and a write below that
+       answers ``pslverr``. Deficits and tokens saturate.
+     - ``test_sched_targets`` (``test_dwrr_byte_shares``), the refill
+       assertion of the arbiter checker, ``test_sched_errors``
+       (``apb_errors``, ``deficit_saturation``, ``token_saturation``)
+   * - DS2
+     - A zero-length report, ignored as an error, leaves the outstanding list
+       one entry out of step, so every later charge lands on the previous
+       grant's queue and each such error loses a slot until the port hangs.
+     - medium
+     - A zero-length report pops the head of the list, charges nothing and
+       sets ``RPT_ZERO``. Only a report with nothing outstanding is ignored.
+     - ``test_sched_errors`` (``rpt_zero``, ``rpt_empty``), with grants,
+       counts and deficits compared with the model after the error
+   * - DS3
+     - Sixteen outstanding grants cover only 36 cycles of the grant-to-report
+       loop at 64-byte line rate, so a late report caps the port at 85% of
+       line rate, and tests with short report latency hide it.
+     - medium
+     - 32 outstanding grants, and the buffer reports within 64 cycles of the
+       take. Deficit and token widths cover 32 outstanding packets of the
+       largest length.
+     - ``test_sched_targets`` (``test_line_rate_64_byte_reports_64_late``),
+       ``test_sched_errors`` (``outstanding_full``)
+   * - DS4
+     - The shaper charges packet bytes while the wire carries 20 more per
+       frame, so a queue shaped at the port rate with 1,500-byte frames
+       sends 98.7% of its rate, and with 64-byte frames any rate above 76%
+       misses the 1% target.
+     - medium
+     - The shaper charges the length plus the port's ``OVERHEAD`` register
+       (20 bytes after reset), so rates are in wire bytes.
+     - ``test_sched_targets`` (``test_shaped_wire_rate_64_byte``,
+       ``test_shaped_wire_rate_mixed``)
+   * - DS5
+     - A reset in the middle of traffic clears a pause that the link partner
+       sent just before it, so lossless packets go out while the partner
+       expects silence and drops them. A model that clears on reset too
+       would let every test pass.
+     - medium
+     - Reset loads every pause timer with ``0xFFFF``. A frame, the timer
+       running out or a ``PAUSE_CLEAR`` write ends the pause.
+     - ``test_sched_targets`` (``test_pause_timing``, reset in the middle of
+       a pause)
 
 Clock enables formed inside the units
 -------------------------------------
