@@ -21,6 +21,10 @@ FIRST = (
     "dv/unit/commit/test_commit.py::test_commit[default-mixed_lanes]",
     "dv/tests/test_top_stat.py::test_statistics",
     "dv/tests/test_top_ecn.py::test_marking[",
+    "dv/bv_sched/tests/test_sched_random.py::test_random[max",
+    "dv/bv_sched/tests/test_sched_targets.py::test_dwrr_byte_shares",
+    "dv/bv_sched/tests/test_sched_targets.py::test_shaped_wire_rate",
+    "dv/bv_sched/tests/test_sched_targets.py::test_work_conservation",
 )
 
 
