@@ -6,7 +6,8 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, First, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from tb.env import reader, writer
 
@@ -117,6 +118,8 @@ class SchedEnv:
         self.latency = [(1, 64) for _ in ports]
         self.rpt_override = [None for _ in ports]
         self.apb_gap = 0.0
+        # skip quiet cycles without a wake-up, see _quiet_until
+        self.coast = False
 
         # records
         self.taken = [[] for _ in ports]
@@ -135,6 +138,7 @@ class SchedEnv:
         self.notices = deque()
         self.lane_notice = [None, None]
         self.lengths = [[deque() for _ in range(8)] for _ in ports]
+        self.counts = [[0] * 8 for _ in ports]
         self.reports = [deque() for _ in ports]
         self.last_due = [0 for _ in ports]
         self.frames = [deque() for _ in ports]
@@ -338,6 +342,7 @@ class SchedEnv:
             self.credit[port] = 0.0
             for queue in self.lengths[port]:
                 queue.clear()
+            self.counts[port] = [0] * 8
         self.shadow = {}
         self.next_enq = []
         self.next_take = 0
@@ -437,6 +442,38 @@ class SchedEnv:
             except Exception as exc:
                 self.error("model or bench raised %r" % exc)
                 raise
+            wake = self._quiet_until()
+            if wake is not None:
+                now = get_sim_time("ps")
+                await First(self.dut.grant_valid.value_change, Timer(CLOCK_PS * (wake - self.cycle) - CLOCK_PS // 4,
+                                                                     unit="ps"))
+                # a grant rises at the edge that starts its cycle, and the timer ends after the edge of cycle wake
+                self.cycle += int(get_sim_time("ps") - now) // CLOCK_PS
+
+    def _quiet_until(self):
+        """In coast mode, the cycle up to which nothing is driven or transferred, if it is at least two ahead.
+
+        Only a rising grant_valid can end a quiet stretch early. Waiters are
+        checked in cycles with traffic and one cycle before their deadline, so
+        run() still returns in its cycle.
+        """
+        if not self.coast or self.model is not None or not self.live or self.stopped:
+            return None
+        if self.grant_prev or self.next_enq or self.next_rpt or self.next_pfc or self.notices \
+                or self.lane_notice != [None, None] or self.enq_driven != [None, None] or self.rpt_driven \
+                or self.pfc_driven or any(self.frames) or self.apb_current is not None or self.apb_queue \
+                or self.apb_completed is not None or self.driven.get("psel", 1) \
+                or self.rst_request is not None or self.first_live is not None:
+            return None
+        if self.ready_driven != self.all_ports or any(pace is not None for pace in self.pace) \
+                or any(prob < 1.0 for prob in self.take_prob):
+            return None
+        wake = [reports[0][0] - 1 for reports in self.reports if reports]
+        wake += [deadline - 1 for _, _, deadline, _ in self.waiters]
+        if not wake:
+            return None
+        wake = min(wake)
+        return wake if wake >= self.cycle + 2 else None
 
     def _wake(self):
         if not self.waiters:
@@ -682,7 +719,9 @@ class SchedEnv:
         if fresh:
             for port in range(self.ports):
                 if fresh >> port & 1:
-                    self.presented[port].append((cycle, grant_queue >> (3 * port) & 7))
+                    queue = grant_queue >> (3 * port) & 7
+                    self.presented[port].append((cycle, queue))
+                    self.counts[port][queue] -= 1
 
         # scoreboard
         if model is not None and not self.stopped:
@@ -732,13 +771,15 @@ class SchedEnv:
                 port, queue, size, _ = notice
                 enq.append(notice)
                 self.lane_notice[lane] = None
-                if size is not None and port < self.ports and queue < self.prios:
+                if port < self.ports and queue < self.prios:
                     key = (port, queue)
                     held = counts.get(key)
                     if held is None:
-                        held = model.count(port, queue) if model is not None else 0
+                        held = model.count(port, queue) if model is not None else self.counts[port][queue]
                     if held < self.cells:
-                        self.lengths[port][queue].append(size)
+                        self.counts[port][queue] += 1
+                        if size is not None:
+                            self.lengths[port][queue].append(size)
                     counts[key] = held + 1
         self.next_enq = enq
         self.next_take = grant_valid & self.ready_driven

@@ -207,25 +207,43 @@ def grant_rate(edges, start, stop):
     return (len(edges) - 1) / float(edges[-1] - edges[0]), len(edges)
 
 
-def shaped_rate(timeline, reports, port, start, stop):
+def shaped_rate(presented, taken, notices, reports, start, stop):
     """Wire bytes a cycle charged to the one active queue of a port, between picks made as its bucket crossed zero.
 
-    A pick in cycle k, with no pick in cycle k - 1 although the port could pick
-    then and had backlog, finds the tokens below zero in cycle k - 1 and so
-    between zero and one rate step in cycle k. Between two such picks the charged
-    wire bytes equal the rate times the cycles to within one rate step. Returns
-    (rate, reports counted, cycles).
+    presented holds the (cycle, queue) of the port's grants, taken their (edge,
+    queue, length) in the same order, notices the edges of the notices to the
+    queue and reports the (edge, length) of the port's reports. A pick in cycle
+    k, with no pick in cycle k - 1 although the port could pick then and had
+    backlog, finds the tokens below zero in cycle k - 1 and so between zero and
+    one rate step in cycle k. Marks are such picks in cycles start to stop - 1.
+    Between the first and the last mark the charged wire bytes equal the rate
+    times the cycles to within one rate step. Returns (rate, reports counted,
+    cycles, first mark, last mark).
     """
-    picks = timeline.presented[port][:, 0] - 1
+    loads = numpy.array([cycle for cycle, _ in presented], dtype=numpy.int64)
+    takes = numpy.full(len(loads), numpy.iinfo(numpy.int64).max // 2, dtype=numpy.int64)
+    paired = min(len(loads), len(taken))
+    takes[:paired] = [edge for edge, _, _ in taken[:paired]]
+    notices = numpy.sort(numpy.asarray(notices, dtype=numpy.int64))
+    records = numpy.array(reports, dtype=numpy.int64).reshape(-1, 2)
+    picks = loads - 1
+    before = picks - 1
+
+    # state in cycle k - 1 from the records
+    loaded = numpy.searchsorted(loads, before, side="right")
+    outstanding = loaded - numpy.searchsorted(records[:, 0], before, side="right")
+    backlog = numpy.searchsorted(notices, before, side="right") - loaded
+    # a grant presented from cycle c and taken at edge e stops a pick in cycles c to e - 2
+    held = numpy.zeros(len(loads), dtype=bool)
+    some = loaded > 0
+    held[some] = takes[loaded[some] - 1] - 2 >= before[some]
     previous = numpy.concatenate(([-2], picks[:-1]))
-    before = numpy.maximum(picks - 1, 0)
-    fresh = (previous < picks - 1) & ~timeline.blocked[before, port] & \
-        (timeline.outstanding[before, port] < OUT_DEPTH) & (timeline.counts[before, port].sum(axis=1) > 0)
+
+    fresh = (previous < picks - 1) & ~held & (outstanding < OUT_DEPTH) & (backlog > 0)
     marks = picks[fresh & (picks >= start) & (picks < stop)]
     if len(marks) < 2:
-        return None, 0, 0
+        return None, 0, 0, None, None
     first, last = int(marks[0]), int(marks[-1])
-    records = numpy.array(reports, dtype=numpy.int64).reshape(-1, 2)
     inside = (records[:, 0] > first) & (records[:, 0] <= last) & (records[:, 1] > 0)
     wire = float((records[inside, 1] + WIRE_EXTRA).sum())
-    return wire / (last - first), int(inside.sum()), last - first
+    return wire / (last - first), int(inside.sum()), last - first, first, last

@@ -25,7 +25,6 @@ INCR_RESET = 0x9600
 CONSERVE_CYCLES = 100000
 SHARE_GRANTS = 100000
 LINE_CYCLES = 20000
-SHAPE_CYCLES = 99000
 STRICT_CYCLES = 20000
 # the model adds half again to the long runs, so they go without the scoreboard unless asked
 LONG_RUN_CHECK = os.environ.get("BV_TARGETS_CHECK", "0") == "1"
@@ -384,77 +383,96 @@ async def dwrr_byte_shares(dut):
 # 5. shaping in wire bytes
 
 SHAPE_FRACTIONS = [0.01, 0.10, 0.50, 1.00]
+SHAPE_PACKETS = 10000
+# packets outside the first and last marks are lost to the figure, up to about 130 on the fast ports
+SHAPE_SPARE = [100, 100, 400, 400]
 SHAPE_QUEUE = 2
 SHAPE_BURST = 4096
-# simple IMIX with a few jumbo and largest frames, so that length plus overhead passes 14 bits
-MIX_LENGTHS = [64, 594, 1518, 9216, 16383]
-MIX_WEIGHTS = [7, 4, 1, 0.25, 0.25]
+# mostly minimum frames, because each byte of mean length costs the 1% queue about 27,000 cycles. The few
+# largest frames take length plus overhead past 14 bits.
+MIX_COUNTS = [(16383, 3), (9216, 6), (1518, 50), (594, 100), (128, 300)]
+
+
+def shape_lengths(mixed, spare, draw):
+    total = SHAPE_PACKETS + spare
+    if not mixed:
+        return [64] * total
+    lengths = []
+    for length, count in MIX_COUNTS:
+        lengths += [length] * count
+    lengths += [64] * (total - len(lengths))
+    draw.shuffle(lengths)
+    return lengths
 
 
 async def shaped_rate(dut, mixed):
-    env = await started(dut, check=LONG_RUN_CHECK)
+    env = SchedEnv(dut, check=LONG_RUN_CHECK)
+    env.coast = True
+    await env.start()
     ports = env.ports
-    rates = [int(SHAPE_FRACTIONS[port % 4] * measure.PORT_RATE * RATE_ONE) for port in range(ports)]
+    assert ports >= len(SHAPE_FRACTIONS), "one port is needed for each rate point"
+    ports = range(len(SHAPE_FRACTIONS))
+    rates = [int(fraction * measure.PORT_RATE * RATE_ONE) for fraction in SHAPE_FRACTIONS]
     draw = numpy.random.default_rng(env.seed)
-    weights = numpy.array(MIX_WEIGHTS) / sum(MIX_WEIGHTS)
-    mean_wire = float(numpy.dot(weights, MIX_LENGTHS)) + measure.WIRE_EXTRA if mixed else 64.0 + measure.WIRE_EXTRA
-    # a burst of zero holds the bucket at zero until the traffic starts, so no initial burst gets through
-    writes = []
-    for port in range(ports):
-        writes += [(queue_reg(port, SHAPE_QUEUE, QUEUE_RATE), rates[port]),
-                   (queue_reg(port, SHAPE_QUEUE, QUEUE_SHAPE), 1)]
+    lengths = [shape_lengths(mixed, SHAPE_SPARE[port], draw) for port in ports]
     # every pick runs ahead of the charge of its report, so a queue is picked in every cycle until the first
     # report lands; short reports keep those runs short on the slow ports, which leaves more of them to measure
-    env.latency = [(1, 4) if SHAPE_FRACTIONS[port % 4] < 0.5 else (1, 64) for port in range(ports)]
-    await bring_up(env, [None] * ports)
+    env.latency = [(1, 4) if fraction < 0.5 else (1, 64) for fraction in SHAPE_FRACTIONS] + \
+        [(1, 64)] * (env.ports - len(ports))
+
+    # the whole backlog goes in while the ports are disabled, and a burst of zero holds every bucket at zero
+    writes = [(port_reg(port, PAUSE_CLEAR), 0xFF) for port in ports]
+    for port in ports:
+        writes += [(queue_reg(port, SHAPE_QUEUE, QUEUE_RATE), rates[port]),
+                   (queue_reg(port, SHAPE_QUEUE, QUEUE_SHAPE), 1)]
     await apply(env, writes)
+    for index in range(max(len(batch) for batch in lengths)):
+        for port in ports:
+            if index < len(lengths[port]):
+                env.notify(port, SHAPE_QUEUE, length=lengths[port][index])
+    await env.drain(sum(len(batch) for batch in lengths))
+    await apply(env, [(port_reg(port, CTRL), 1) for port in ports])
 
-    sent = [0] * ports
+    # the burst opens once every queue has been picked, so no bucket starts full. Marks count from the edge of
+    # that write, because the zero burst caps the refill before it.
+    await env.until(lambda: all(env.presented[port] for port in ports), 100, "the first grants")
+    accesses = await apply(env, [(queue_reg(port, SHAPE_QUEUE, QUEUE_BURST), SHAPE_BURST) for port in ports])
+    opened = [access.edge for access in accesses]
+    longest = max(sum(length + measure.WIRE_EXTRA for length in lengths[port]) / (rates[port] / RATE_ONE)
+                  for port in ports)
+    await env.until(lambda: all(len(env.reports_sent[port]) == len(lengths[port]) for port in ports),
+                    int(1.1 * longest) + 10000, "every shaped packet to be reported")
+    stop = env.cycle
 
-    def top_up(cycles):
-        batches = []
-        for port in range(ports):
-            need = int(2.2 * cycles * rates[port] / RATE_ONE / mean_wire) + 40
-            count = max(0, need - (sent[port] - len(env.presented[port])))
-            lengths = draw.choice(MIX_LENGTHS, size=count, p=weights) if mixed else [64] * count
-            batches.append([(port, int(length)) for length in lengths])
-            sent[port] += count
-        # interleaved, so that no port waits behind another one's batch
-        for index in range(max(len(batch) for batch in batches)):
-            for batch in batches:
-                if index < len(batch):
-                    env.notify(batch[index][0], SHAPE_QUEUE, length=batch[index][1])
-
-    top_up(1000)
-    await env.until(lambda: all(len(env.presented[port]) > 0 for port in range(ports)), 400, "the first grants")
-    await apply(env, [(queue_reg(port, SHAPE_QUEUE, QUEUE_BURST), SHAPE_BURST) for port in range(ports)])
-    # the first top-up reaches the fast ports late, so their backlog settles over the first thousand cycles
-    start = env.cycle + 1000
-    while env.cycle < start + SHAPE_CYCLES:
-        top_up(1000)
-        await env.run(1000)
-    stop = env.cycle - 1
-
-    timeline = measure.Timeline(env, stop)
     failures = []
     figures = []
-    for port in range(ports):
+    for port in ports:
         rate = rates[port] / RATE_ONE
-        empty = numpy.flatnonzero(timeline.counts[start:stop, port, SHAPE_QUEUE] == 0)
-        expect(failures, len(empty) == 0, "port %d queue %d ran empty in %d cycles from cycle %s, so the test did "
-               "not hold it backlogged" % (port, SHAPE_QUEUE, len(empty), start + empty[0] if len(empty) else None))
-        seen, packets, cycles = measure.shaped_rate(timeline, env.reports_sent[port], port, start, stop)
-        figures.append("%.0f%%: %s over %d packets" % (100 * SHAPE_FRACTIONS[port % 4],
-                                                       "%.5f" % (seen / rate) if seen else "none", packets))
-        expect(failures, seen is not None and packets >= 2,
-               "port %d: fewer than two picks at the edge of the bucket, no rate measured" % port)
+        presented = env.presented[port]
+        taken = env.taken[port]
+        others = sorted(set(queue for _, queue in presented) - {SHAPE_QUEUE})
+        expect(failures, not others, "port %d granted queues %s, only queue %d has packets" % (port, others,
+                                                                                            SHAPE_QUEUE))
+        late = [(cycle, edge) for (cycle, _), (edge, _, _) in zip(presented, taken) if edge != cycle + 1]
+        expect(failures, len(taken) == len(presented) and not late,
+               "port %d: %d grants presented, %d taken, %d not taken at the next edge" % (port, len(presented),
+                                                                                          len(taken), len(late)))
+        notices = [edge for edge, target, queue in env.notices_sent if target == port and queue == SHAPE_QUEUE]
+        seen, packets, cycles, first, last = measure.shaped_rate(presented, taken, notices, env.reports_sent[port],
+                                                                 opened[port], stop)
+        figures.append("%.0f%%: %s over %d packets and %d cycles" % (
+            100 * SHAPE_FRACTIONS[port], "%.5f" % (seen / rate) if seen else "none", packets, cycles))
+        expect(failures, seen is not None, "port %d: fewer than two picks at the edge of the bucket" % port)
+        expect(failures, packets >= SHAPE_PACKETS, "port %d: %d packets between the first and the last pick at the "
+               "edge of the bucket, %d are needed" % (port, packets, SHAPE_PACKETS))
         if seen is not None:
             expect(failures, abs(seen / rate - 1) <= RATE_LIMIT,
-                   "port %d: %.5f wire bytes a cycle over %d packets and %d cycles, configured %.5f"
-                   % (port, seen, packets, cycles, rate))
-    note("%s shaped wire rate over configured rate, %s; the port's other queues idle, reports 1 to 4 cycles "
-         "after the take below 50%% and 1 to 64 from 50%%"
-         % ("mixed-length" if mixed else "64-byte", ", ".join(figures)))
+                   "port %d: %.5f wire bytes a cycle over %d packets from cycle %d to %d, configured %.5f"
+                   % (port, seen, packets, first, last, rate))
+    mean = numpy.mean(lengths[0]) + measure.WIRE_EXTRA
+    note("%s shaped wire rate over configured rate, %s; one shaped queue a port with %d packets of %.1f wire bytes "
+         "on average on the 1%% port, reports 1 to 4 cycles after the take below 50%% and 1 to 64 from 50%%"
+         % ("mixed-length" if mixed else "64-byte", ", ".join(figures), len(lengths[0]), mean))
     conclude(env, failures)
 
 
