@@ -432,11 +432,29 @@ async def token_saturation(dut):
     env.finish()
 
 
+@cocotb.test()
+async def idle_fields(dut):
+    """The fields of a notice lane whose valid is low mean nothing, so outside the build they set no error."""
+    env = await started(dut)
+    await some_traffic(env, 100)
+    await env.drain()
+    await env.run(80)
+    await clear_status(env)
+    fields = [(7, 7), (env.ports, 0), (0, env.prios)] + [(env.rng.randrange(8), env.rng.randrange(8)) for _ in range(40)]
+    for port, queue in fields:
+        for lane in (0, 1):
+            getattr(dut, "enq%d_port" % lane).value = port
+            getattr(dut, "enq%d_queue" % lane).value = queue ^ lane
+        await env.run(1)
+    await expect_status(env, 0, "idle notice lanes holding fields outside the build")
+    env.finish()
+
+
 @pytest.mark.parametrize("build, testcase, seed", [
     ("min", "enq_range", 5201), ("default", "enq_range", 5202), ("min", "enq_overflow", 5203),
     ("default", "rpt_empty", 5204), ("default", "rpt_zero", 5205), ("min", "apb_errors", 5206),
     ("default", "apb_errors", 5207), ("max", "apb_errors", 5208), ("default", "outstanding_full", 5209),
     ("default", "irq_enable", 5210), ("min", "w1c_same_edge", 5211), ("default", "deficit_saturation", 5212),
-    ("default", "token_saturation", 5213)])
+    ("default", "token_saturation", 5213), ("min", "idle_fields", 5214)])
 def test_errors(build, testcase, seed):
     sched_runner.run(build, "test_sched_errors", testcase, seed)
