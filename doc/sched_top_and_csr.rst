@@ -40,7 +40,7 @@ Access pipeline
 ~~~~~~~~~~~~~~~
 
 Every access takes one wait state. The address, write data and strobes are
-used in the first cycle of the access phase (``psel``, ``penable`` and
+used in the first cycle of the access phase (``psel`` and ``penable`` high,
 ``pready`` low), in which the block:
 
 - decodes ``paddr`` into a one-hot register select and one-hot port, node and

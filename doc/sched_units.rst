@@ -7,12 +7,13 @@ eligibility. ``bv_sched_backlog`` counts the packets of every queue,
 ``bv_sched_pause`` holds the PFC pause timers and the pause-quantum
 accumulator of every port. Each unit updates its flops once per edge from the
 values held in the cycle before and the transfers at that edge. The eligibility
-outputs (``backlog_nonempty``, ``shaper_conform`` and ``pause_paused``) come
-from flops or from one sign bit, so they start the pick path of the arbiters
-without logic in front of them.
+outputs ``backlog_nonempty`` and ``pause_paused`` come straight from flops,
+and ``shaper_conform`` is one gate over the sign bit of the tokens and the
+shaping enable.
 
-Every flop has an enable term, and a flop whose value would not change sees
-no enable. No explicit clock gate is placed in these units.
+Every flop loads under an enable term. The enable is low when a count step
+cancels, when a full bucket sees no charge, for an idle accumulator and for a
+timer at zero without a frame. No explicit clock gate is placed in these units.
 
 Backlog
 -------
@@ -174,8 +175,8 @@ expected from the count before, the accepted notices and the pick, and checks
 that no empty queue is picked, that no count passes ``NUM_CELLS``, and both
 error outputs. The shaper checker compares the tokens with the update
 equation computed three bits wider, checks that shaping off holds the tokens,
-and that tokens of a shaping queue never pass the burst of the cycle before.
-The pause checker checks the frame load, the clear, that a timer at zero stays
-there without a frame, that a timer moves only by one on a tick, the paused
-flags, and that an accumulator holds still while every timer of its port is
-zero and adds its increment otherwise.
+that tokens of a shaping queue never pass the burst of the cycle before, and
+the conform output. The pause checker checks the reset values, the frame load,
+the clear, that a timer at zero stays there without a frame, that a timer moves
+only by one on a tick, the paused flags, and that an accumulator holds still
+while every timer of its port is zero and adds its increment otherwise.

@@ -116,7 +116,7 @@ module bv_sched_backlog #(
       assign take1 = hit1 && !full && !(take0 && almost_full);
       assign queue_rejected[queue] = (hit0 && !take0) || (hit1 && !take1);
 
-      // step of -1, +1 or +2, and no enable when notices and pick cancel
+      // count step
       assign accept_two = take0 && take1;
       assign accept_one = take0 ^ take1;
       assign drop_one = pick && !accept_two && !accept_one;

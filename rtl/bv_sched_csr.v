@@ -42,7 +42,8 @@ module bv_sched_csr (
   `include "bv_sched_defs.vh"
   `include "bv_sched_widths.vh"
 
-  localparam STRB_W = APB_DATA_W / 8;
+  localparam BYTE_W = 8;
+  localparam STRB_W = APB_DATA_W / BYTE_W;
 
   // the address map has room for 8 ports of 8 queues in every build
   localparam MAP_PORTS = 1 << PORT_W;
@@ -57,7 +58,7 @@ module bv_sched_csr (
   localparam [APB_ADDR_W-1:0] NODE_MASK = MAP_PORTS * NUM_NODES * NODE_STRIDE - 1;
   localparam [APB_ADDR_W-1:0] QUEUE_MASK = MAP_PORTS * MAP_QUEUES * QUEUE_STRIDE - 1;
 
-  // ports and queues present in this build
+  // present ports and queues
   localparam [31:0] PORT_PRESENT_VALUE = (1 << NUM_PORTS) - 1;
   localparam [31:0] QUEUE_PRESENT_VALUE = (1 << NUM_PRIOS) - 1;
   localparam [MAP_PORTS-1:0] PORT_PRESENT = PORT_PRESENT_VALUE[MAP_PORTS-1:0];
@@ -96,7 +97,7 @@ module bv_sched_csr (
   localparam [SEL_W-1:0] SEL_LOCKED = (1 << SEL_NODE_CFG) | (1 << SEL_QUEUE_CFG);
   localparam [SEL_W-1:0] SEL_QUANTUM = (1 << SEL_NODE_QUANTUM) | (1 << SEL_QUEUE_QUANTUM);
 
-  // the widest writable field is QUEUE_RATE
+  // write data width
   localparam WR_DATA_W = RATE_W;
 
   input clk;
@@ -269,7 +270,7 @@ module bv_sched_csr (
   genvar lane;
   generate
     for (lane = 0; lane < STRB_W; lane = lane + 1) begin : g_lane
-      assign dec_lane_mask[8*lane+:8] = {8{pstrb[lane]}};
+      assign dec_lane_mask[BYTE_W*lane+:BYTE_W] = {BYTE_W{pstrb[lane]}};
     end
   endgenerate
 
@@ -294,7 +295,7 @@ module bv_sched_csr (
   assign dec_err = dec_misaligned || !dec_listed || !dec_in_build
       || (pwrite && (|(dec_sel & SEL_READ_ONLY) || dec_locked || dec_quantum_bad));
 
-  // response, loaded at the edge that raises pready and cleared with it
+  // response
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready  <= 1'b0;
@@ -313,7 +314,7 @@ module bv_sched_csr (
     end
   end
 
-  // write command, applied at the completing edge
+  // write command
   reg [WRITE_SEL_W-1:0] wr_sel;
   reg [  NUM_PORTS-1:0] wr_port_hot;
   reg [  NUM_NODES-1:0] wr_node_hot;
@@ -467,7 +468,7 @@ module bv_sched_csr (
           end
         end
 
-        // pause clear, only for the priorities the port has
+        // pause clear
         assign csr_pause_clear[port*NUM_PRIOS+queue] = wr_load[SEL_PAUSE_CLEAR]
             && wr_port_hot[port] && wr_data[queue];
       end

@@ -55,7 +55,7 @@ module bv_sched_csr_read (
   localparam NUM_NODE_REGS = NUM_PORTS * NUM_NODES;
   localparam TOKEN_INT_W = TOKEN_W - FRAC_W;
 
-  // build register, every field fits its width in the supported range
+  // build register
   localparam [31:0] PORTS_VALUE = NUM_PORTS;
   localparam [31:0] PRIOS_VALUE = NUM_PRIOS;
   localparam [31:0] CNT_W_VALUE = CNT_W;
@@ -121,7 +121,7 @@ module bv_sched_csr_read (
     end
   endgenerate
 
-  // and-or muxes over the one-hot selects, so the depth grows with the log of the queue count
+  // and-or muxes over one-hot selects
   reg port_enable;
   reg [INCR_W-1:0] port_pause_incr;
   reg [OVERHEAD_W-1:0] port_overhead;
@@ -211,7 +211,7 @@ module bv_sched_csr_read (
     queue_strict
   };
 
-  // signed fields are sign-extended, tokens keep their integer part
+  // sign-extended words
   wire [APB_DATA_W-1:0] node_deficit_word;
   wire [APB_DATA_W-1:0] queue_deficit_word;
   wire [APB_DATA_W-1:0] queue_tokens_word;

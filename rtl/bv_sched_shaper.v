@@ -57,7 +57,7 @@ module bv_sched_shaper #(
       assign rate = cfg_rate[i*RATE_W+:RATE_W];
       assign burst = cfg_burst[i*BURST_W+:BURST_W];
 
-      // charge of this queue, zero otherwise
+      // charge of this queue
       assign charge = arb_charge_valid[PORT] &&
           (arb_charge_queue[PORT*QUEUE_W+:QUEUE_W] == PRIO_ID);
       assign charge_len = {LEN_W{charge}} & arb_charge_len[PORT*LEN_W+:LEN_W];
@@ -125,7 +125,7 @@ module bv_sched_shaper #(
         {(LEVEL_W - BYTES_W) {burst_left[BYTES_W-1]}}, burst_left, {FRAC_W{1'b0}}
       };
 
-      // select, then saturate the charged sum at the floor
+      // floor clamp and burst select
       wire under_floor;
       wire [TOKEN_W-1:0] charged_tokens;
       wire [TOKEN_W-1:0] tokens_next;

@@ -39,7 +39,9 @@ module bv_sched_top (
   `include "bv_sched_defs.vh"
   `include "bv_sched_widths.vh"
 
-  localparam STRB_W = APB_DATA_W / 8;
+  localparam BYTE_W = 8;
+  localparam STRB_W = APB_DATA_W / BYTE_W;
+  localparam PROT_W = 3;
   localparam NUM_NODE_REGS = NUM_PORTS * NUM_NODES;
 
   input clk_core;
@@ -69,7 +71,7 @@ module bv_sched_top (
   input [APB_ADDR_W-1:0] paddr;
   input [APB_DATA_W-1:0] pwdata;
   input [STRB_W-1:0] pstrb;
-  input [2:0] pprot;
+  input [PROT_W-1:0] pprot;
   output [APB_DATA_W-1:0] prdata;
   output pready;
   output pslverr;
@@ -83,7 +85,7 @@ module bv_sched_top (
       .rst_sync_n (rst_n)
   );
 
-  // one edge after release, so readies rise at the third edge after rst_core_n
+  // one flop after the synchronizer makes the readies rise at the third edge
   reg top_ready;
 
   always @(posedge clk_core or negedge rst_n) begin
@@ -99,7 +101,7 @@ module bv_sched_top (
   assign rpt_ready   = {NUM_PORTS{top_ready}};
   assign rxpfc_ready = {NUM_PORTS{top_ready}};
 
-  // transfers, lanes packed lane 0 first
+  // qualified transfers
   wire [NUM_LANES-1:0] enq_valid;
   wire [NUM_LANES*PORT_W-1:0] enq_port;
   wire [NUM_LANES*QUEUE_W-1:0] enq_queue;

@@ -59,8 +59,8 @@ module bv_sched_backlog_checker (
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
       assign lane_range[lane] = enq_valid[lane] &&
-          (({29'd0, enq_port[lane*PORT_W+:PORT_W]} >= PORTS_WORD) ||
-           ({29'd0, enq_queue[lane*QUEUE_W+:QUEUE_W]} >= PRIOS_WORD));
+          (({{(32 - PORT_W) {1'b0}}, enq_port[lane*PORT_W+:PORT_W]} >= PORTS_WORD) ||
+           ({{(32 - QUEUE_W) {1'b0}}, enq_queue[lane*QUEUE_W+:QUEUE_W]} >= PRIOS_WORD));
     end
   endgenerate
 

@@ -58,8 +58,7 @@ module bv_sched_csr_checker (
   input [NUM_QUEUES*BURST_W-1:0] cfg_burst;
   input [NUM_QUEUES-1:0] csr_pause_clear;
 
-  // flops start random in simulation and take reset only at the first edge that sees it, so nothing
-  // is checked before reset has been applied once
+  // nothing is checked before the first reset, because flops start random in simulation
   reg reset_seen;
 
   initial reset_seen = 1'b0;

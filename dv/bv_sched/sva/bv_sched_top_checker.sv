@@ -34,8 +34,7 @@ module bv_sched_top_checker (
   input [NUM_PORTS*QUEUE_W-1:0] grant_queue;
   input pready;
 
-  // flops start random in simulation and take reset only at the first edge that sees it, so nothing
-  // is checked before reset has been applied once
+  // nothing is checked before the first reset, because flops start random in simulation
   reg reset_seen;
 
   initial reset_seen = 1'b0;
