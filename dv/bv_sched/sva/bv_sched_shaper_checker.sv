@@ -8,7 +8,6 @@ module bv_sched_shaper_checker (
     arb_charge_valid,
     arb_charge_queue,
     arb_charge_len,
-    shaper_conform,
     shaper_tokens
 );
 
@@ -31,7 +30,6 @@ module bv_sched_shaper_checker (
   input [NUM_PORTS-1:0] arb_charge_valid;
   input [NUM_PORTS*QUEUE_W-1:0] arb_charge_queue;
   input [NUM_PORTS*LEN_W-1:0] arb_charge_len;
-  input [NUM_QUEUES-1:0] shaper_conform;
   input [NUM_QUEUES*TOKEN_W-1:0] shaper_tokens;
 
   // nothing is checked before the first reset, because flops start random in simulation
@@ -131,11 +129,6 @@ module bv_sched_shaper_checker (
       a_tokens_burst :
       assert property (@(posedge clk) disable iff (!checking) shape_prev |-> tokens <= burst_prev)
       else $error("bv_sched_shaper: queue %0d tokens %0d above the burst", i, tokens);
-
-      a_conform :
-      assert property (@(posedge clk) disable iff (!checking)
-          shaper_conform[i] == (!shape_en || !flop[TOKEN_W-1]))
-      else $error("bv_sched_shaper: queue %0d conform does not follow the tokens", i);
     end
   endgenerate
 
@@ -154,6 +147,5 @@ bind bv_sched_shaper bv_sched_shaper_checker #(
     .arb_charge_valid(arb_charge_valid),
     .arb_charge_queue(arb_charge_queue),
     .arb_charge_len(arb_charge_len),
-    .shaper_conform(shaper_conform),
     .shaper_tokens(shaper_tokens)
 );

@@ -1,5 +1,6 @@
 module bv_sched_top_checker (
     clk,
+    rst_core_n,
     rst_n,
     enq0_ready,
     enq1_ready,
@@ -24,6 +25,7 @@ module bv_sched_top_checker (
   localparam READY_W = 2 + 2 * NUM_PORTS;
 
   input clk;
+  input rst_core_n;
   input rst_n;
   input enq0_ready;
   input enq1_ready;
@@ -59,25 +61,30 @@ module bv_sched_top_checker (
       !rst_n |-> (readies == {READY_W{1'b0}}) && !pready && (grant_valid == {NUM_PORTS{1'b0}}))
   else $error("bv_sched_top: ready, pready or grant_valid high in reset");
 
-  // readies rise one edge after release and stay high, so they track this flop exactly
-  reg released;
+  // edges seen since rst_core_n rose, counted from the port rather than the synchronizer
+  reg [1:0] edges_since_release;
+  reg core_reset_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      released <= 1'b0;
-    end else begin
-      released <= 1'b1;
+  initial core_reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      edges_since_release <= 2'd0;
+      core_reset_seen <= 1'b1;
+    end else if (edges_since_release != 2'd3) begin
+      edges_since_release <= edges_since_release + 2'd1;
     end
   end
 
-  a_ready_after_release :
-  assert property (@(posedge clk) disable iff (!checking) released |-> (readies == {READY_W{1'b1}}))
-  else $error("bv_sched_top: an input ready is low after it rose");
-
-  a_ready_not_early :
-  assert property (@(posedge clk) disable iff (!checking)
-      !released |-> (readies == {READY_W{1'b0}}))
-  else $error("bv_sched_top: an input ready rose before the third edge after reset");
+  a_ready_third_edge :
+  assert property (@(posedge clk) disable iff (!core_reset_seen || !rst_core_n)
+      (edges_since_release == 2'd3) ? (readies == {READY_W{1'b1}}) : (readies == {READY_W{1'b0}}))
+  else
+    $error(
+        "bv_sched_top: input readies %b, %0d edges after rst_core_n rose",
+        readies,
+        edges_since_release
+    );
 
   // grant payload of the previous cycle, kept in plain registers rather than $past
   reg [NUM_PORTS-1:0] grant_stalled;
@@ -112,6 +119,7 @@ bind bv_sched_top bv_sched_top_checker #(
     .NUM_CELLS(NUM_CELLS)
 ) u_bv_sched_top_checker (
     .clk        (clk_core),
+    .rst_core_n (rst_core_n),
     .rst_n      (rst_n),
     .enq0_ready (enq0_ready),
     .enq1_ready (enq1_ready),
