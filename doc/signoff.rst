@@ -221,6 +221,63 @@ on eight cores shared with a layout, a gate-level run and the proofs.
      - 175,841
      - 21,952.8
 
+Synthesis of bv_sched
+---------------------
+
+``make synth-sched`` takes the default build of bv_sched (4 ports, 8 queues,
+16,384 cells) through the same synthesis step and the same SDC as
+``make synth``, with ``bv_sched_top`` as the design and ``rtl/sched.f`` as the
+file list, into ``build/syn/reports/asap7/belvedere/sched-default/``. The
+cells by unit come from the same second run with the units kept, here
+``u_csr``, ``u_backlog``, ``u_shaper``, ``u_pause`` and each
+``g_port[p].u_arb``.
+
+One run on the RTL of commit d081de3, with the flow limited to two cores, took
+21 minutes. The flat netlist had a worst setup slack of +610.6 ps at WC, the
+same with the paths from the reset synchronizer included, and 6,641 registers
+on ``clk_core``. The worst path runs from ``rpt_len`` (an input timed 1,050 ps
+after the clock edge) through the deficit charge of a queue of an arbiter to
+its flop. The RTL of bv_sched has changed since in comments and named widths
+only, and each changed module was proven equivalent to that version with
+Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``).
+
+.. list-table:: Cells by unit of bv_sched, default build (areas in square micrometres)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+   * - ``u_csr``
+     - 20,695
+     - 2,672.1
+   * - ``u_backlog``
+     - 5,494
+     - 680.2
+   * - ``u_shaper``
+     - 39,513
+     - 4,419.5
+   * - ``u_pause``
+     - 5,336
+     - 674.7
+   * - ``g_port[p].u_arb``, each of four
+     - 9,781
+     - 1,136.5
+   * - ``bv_sched_top`` own logic
+     - 27
+     - 3.7
+   * - sum with the units kept
+     - 110,189
+     - 12,996.2
+   * - flat netlist, as timed
+     - 92,968
+     - 11,570.0
+
+The shaper is the largest unit because every queue computes its refill,
+its charge and the burst compare in parallel in its own 39-bit adders. Only
+one queue of a port can be charged in a cycle, so the charge could be shared
+per port, at the cost of a longer path through the queue select. bv_sched is
+past the 40,000 cells of a whole-block layout and has no layout yet.
+
 Place and route
 ---------------
 
