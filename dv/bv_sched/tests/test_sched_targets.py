@@ -384,11 +384,12 @@ async def dwrr_byte_shares(dut):
 
 SHAPE_FRACTIONS = [0.01, 0.10, 0.50, 1.00]
 SHAPE_PACKETS = 10000
-# packets outside the first and last marks are lost to the figure, up to about 130 on the fast ports
+# packets outside the first and last marks are lost to the figure, up to about 150 at the fast rates
 SHAPE_SPARE = [100, 100, 400, 400]
+SHAPE_PORT = 0
 SHAPE_QUEUE = 2
 SHAPE_BURST = 4096
-# mostly minimum frames, because each byte of mean length costs the 1% queue about 27,000 cycles. The few
+# mostly minimum frames, because each byte of mean length costs the 1% point about 27,000 cycles. The few
 # largest frames take length plus overhead past 14 bits.
 MIX_COUNTS = [(16383, 3), (9216, 6), (1518, 50), (594, 100), (128, 300)]
 
@@ -405,74 +406,97 @@ def shape_lengths(mixed, spare, draw):
     return lengths
 
 
+async def top_up(env, port, queue, lengths, sent, timeout):
+    """Notices for lengths[sent:], a batch at a time, each once the last is in and the queue is half empty."""
+    low = env.cells // 2
+
+    def drained():
+        return not env.notices and env.lane_notice == [None, None] and env.counts[port][queue] < low
+
+    while sent < len(lengths):
+        await env.until(drained, timeout, "queue %d to fall below %d packets" % (queue, low))
+        # the count only falls until the batch is in, so the queue never holds more than NUM_CELLS
+        batch = lengths[sent:sent + env.cells - env.counts[port][queue]]
+        for length in batch:
+            env.notify(port, queue, length=length)
+        sent += len(batch)
+
+
+async def shaped_point(env, fraction, lengths, failures):
+    """One rate point on the shaped queue, from reset. Returns its figure."""
+    port, queue = SHAPE_PORT, SHAPE_QUEUE
+    name = "%.0f%% point" % (100 * fraction)
+    rate = int(fraction * measure.PORT_RATE * RATE_ONE)
+    # every pick runs ahead of the charge of its report, so the queue is picked in every cycle until the first
+    # report lands. Short reports keep those runs short at the slow rates, which leaves more of them to measure.
+    env.latency[port] = (1, 4) if fraction < 0.5 else (1, 64)
+    marks = (len(env.presented[port]), len(env.taken[port]), len(env.reports_sent[port]), len(env.notices_sent))
+
+    # the first batch goes in while the port is disabled, and the burst of zero left by reset holds the bucket at zero
+    await apply(env, [(port_reg(port, PAUSE_CLEAR), 0xFF), (queue_reg(port, queue, QUEUE_RATE), rate),
+                      (queue_reg(port, queue, QUEUE_SHAPE), 1)])
+    loaded = min(len(lengths), env.cells)
+    for length in lengths[:loaded]:
+        env.notify(port, queue, length=length)
+    await env.drain(loaded + 200)
+    await apply(env, [(port_reg(port, CTRL), 1)])
+
+    # the burst opens once the queue has been picked, so the bucket does not start full. Marks count from the
+    # edge of that write, because the zero burst caps the refill before it.
+    await env.until(lambda: len(env.presented[port]) > marks[0], 100, "the first grant")
+    opened = (await apply(env, [(queue_reg(port, queue, QUEUE_BURST), SHAPE_BURST)]))[0].edge
+    longest = int(1.1 * sum(length + measure.WIRE_EXTRA for length in lengths) / (rate / RATE_ONE)) + 10000
+    await top_up(env, port, queue, lengths, loaded, longest)
+    await env.until(lambda: len(env.reports_sent[port]) - marks[2] == len(lengths), longest,
+                    "every shaped packet to be reported")
+    stop = env.cycle
+    status, _ = await env.read(ERR_STATUS)
+
+    presented = env.presented[port][marks[0]:]
+    taken = env.taken[port][marks[1]:]
+    reports = env.reports_sent[port][marks[2]:]
+    notices = [edge for edge, target, target_queue in env.notices_sent[marks[3]:]
+               if target == port and target_queue == queue]
+    expect(failures, not status & ENQ_OVERFLOW, "%s: ERR_STATUS %#x, a notice overflowed queue %d"
+           % (name, status, queue))
+    others = sorted(set(granted for _, granted in presented) - {queue})
+    expect(failures, not others, "%s: queues %s granted, only queue %d has packets" % (name, others, queue))
+    late = [(cycle, edge) for (cycle, _), (edge, _, _) in zip(presented, taken) if edge != cycle + 1]
+    expect(failures, len(taken) == len(presented) and not late,
+           "%s: %d grants presented, %d taken, %d not taken at the next edge" % (name, len(presented), len(taken),
+                                                                                len(late)))
+    seen, packets, cycles, first, last = measure.shaped_rate(presented, taken, notices, reports, opened, stop)
+    expect(failures, seen is not None, "%s: fewer than two picks at the edge of the bucket" % name)
+    expect(failures, packets >= SHAPE_PACKETS, "%s: %d packets between the first and the last pick at the edge "
+           "of the bucket, %d are needed" % (name, packets, SHAPE_PACKETS))
+    if seen is not None:
+        expect(failures, abs(seen / (rate / RATE_ONE) - 1) <= RATE_LIMIT,
+               "%s: %.5f wire bytes a cycle over %d packets from cycle %d to %d, configured %.5f"
+               % (name, seen, packets, first, last, rate / RATE_ONE))
+    return "%.0f%%: %s over %d packets and %d cycles" % (
+        100 * fraction, "%.5f" % (seen / (rate / RATE_ONE)) if seen else "none", packets, cycles)
+
+
 async def shaped_rate(dut, mixed):
     env = SchedEnv(dut, check=LONG_RUN_CHECK)
     env.coast = True
     await env.start()
-    ports = env.ports
-    assert ports >= len(SHAPE_FRACTIONS), "one port is needed for each rate point"
-    ports = range(len(SHAPE_FRACTIONS))
-    rates = [int(fraction * measure.PORT_RATE * RATE_ONE) for fraction in SHAPE_FRACTIONS]
     draw = numpy.random.default_rng(env.seed)
-    lengths = [shape_lengths(mixed, SHAPE_SPARE[port], draw) for port in ports]
-    # every pick runs ahead of the charge of its report, so a queue is picked in every cycle until the first
-    # report lands; short reports keep those runs short on the slow ports, which leaves more of them to measure
-    env.latency = [(1, 4) if fraction < 0.5 else (1, 64) for fraction in SHAPE_FRACTIONS] + \
-        [(1, 64)] * (env.ports - len(ports))
+    batches = [shape_lengths(mixed, spare, draw) for spare in SHAPE_SPARE]
 
-    # the whole backlog goes in while the ports are disabled, and a burst of zero holds every bucket at zero
-    writes = [(port_reg(port, PAUSE_CLEAR), 0xFF) for port in ports]
-    for port in ports:
-        writes += [(queue_reg(port, SHAPE_QUEUE, QUEUE_RATE), rates[port]),
-                   (queue_reg(port, SHAPE_QUEUE, QUEUE_SHAPE), 1)]
-    await apply(env, writes)
-    for index in range(max(len(batch) for batch in lengths)):
-        for port in ports:
-            if index < len(lengths[port]):
-                env.notify(port, SHAPE_QUEUE, length=lengths[port][index])
-    await env.drain(sum(len(batch) for batch in lengths))
-    await apply(env, [(port_reg(port, CTRL), 1) for port in ports])
-
-    # the burst opens once every queue has been picked, so no bucket starts full. Marks count from the edge of
-    # that write, because the zero burst caps the refill before it.
-    await env.until(lambda: all(env.presented[port] for port in ports), 100, "the first grants")
-    accesses = await apply(env, [(queue_reg(port, SHAPE_QUEUE, QUEUE_BURST), SHAPE_BURST) for port in ports])
-    opened = [access.edge for access in accesses]
-    longest = max(sum(length + measure.WIRE_EXTRA for length in lengths[port]) / (rates[port] / RATE_ONE)
-                  for port in ports)
-    await env.until(lambda: all(len(env.reports_sent[port]) == len(lengths[port]) for port in ports),
-                    int(1.1 * longest) + 10000, "every shaped packet to be reported")
-    stop = env.cycle
-
+    # a reset before each later point gives it a fresh configuration, an empty queue and a bucket at zero
     failures = []
     figures = []
-    for port in ports:
-        rate = rates[port] / RATE_ONE
-        presented = env.presented[port]
-        taken = env.taken[port]
-        others = sorted(set(queue for _, queue in presented) - {SHAPE_QUEUE})
-        expect(failures, not others, "port %d granted queues %s, only queue %d has packets" % (port, others,
-                                                                                            SHAPE_QUEUE))
-        late = [(cycle, edge) for (cycle, _), (edge, _, _) in zip(presented, taken) if edge != cycle + 1]
-        expect(failures, len(taken) == len(presented) and not late,
-               "port %d: %d grants presented, %d taken, %d not taken at the next edge" % (port, len(presented),
-                                                                                          len(taken), len(late)))
-        notices = [edge for edge, target, queue in env.notices_sent if target == port and queue == SHAPE_QUEUE]
-        seen, packets, cycles, first, last = measure.shaped_rate(presented, taken, notices, env.reports_sent[port],
-                                                                 opened[port], stop)
-        figures.append("%.0f%%: %s over %d packets and %d cycles" % (
-            100 * SHAPE_FRACTIONS[port], "%.5f" % (seen / rate) if seen else "none", packets, cycles))
-        expect(failures, seen is not None, "port %d: fewer than two picks at the edge of the bucket" % port)
-        expect(failures, packets >= SHAPE_PACKETS, "port %d: %d packets between the first and the last pick at the "
-               "edge of the bucket, %d are needed" % (port, packets, SHAPE_PACKETS))
-        if seen is not None:
-            expect(failures, abs(seen / rate - 1) <= RATE_LIMIT,
-                   "port %d: %.5f wire bytes a cycle over %d packets from cycle %d to %d, configured %.5f"
-                   % (port, seen, packets, first, last, rate))
-    mean = numpy.mean(lengths[0]) + measure.WIRE_EXTRA
-    note("%s shaped wire rate over configured rate, %s; one shaped queue a port with %d packets of %.1f wire bytes "
-         "on average on the 1%% port, reports 1 to 4 cycles after the take below 50%% and 1 to 64 from 50%%"
-         % ("mixed-length" if mixed else "64-byte", ", ".join(figures), len(lengths[0]), mean))
+    for index, fraction in enumerate(SHAPE_FRACTIONS):
+        if index:
+            await env.reset()
+        figures.append(await shaped_point(env, fraction, batches[index], failures))
+
+    mean = numpy.mean(batches[0]) + measure.WIRE_EXTRA
+    note("%s shaped wire rate over configured rate, %s; one shaped queue on port %d, the points one after another "
+         "from reset, %d packets of %.1f wire bytes on average at 1%%, reports 1 to 4 cycles after the take below "
+         "50%% and 1 to 64 from 50%%" % ("mixed-length" if mixed else "64-byte", ", ".join(figures), SHAPE_PORT,
+                                         len(batches[0]), mean))
     conclude(env, failures)
 
 
@@ -742,11 +766,11 @@ def test_dwrr_byte_shares():
 
 
 def test_shaped_wire_rate_64_byte():
-    run("default", "shaped_rate_64", 705)
+    run("min", "shaped_rate_64", 705)
 
 
 def test_shaped_wire_rate_mixed():
-    run("default", "shaped_rate_mixed", 706)
+    run("min", "shaped_rate_mixed", 706)
 
 
 @pytest.mark.parametrize("build", ["default", "min", "max"])
