@@ -228,7 +228,8 @@ def report():
     run_tool("--annotate", DATA / "annotated", "--annotate-min", "1", merged)
     run_tool("--write-info", DATA / "coverage.info", merged)
 
-    out = ["coverage of rtl/ from %d test runs, counted from the first reset release" % len(files), ""]
+    out = ["coverage of the RTL under bv_top (bv_sched is not instrumented) from %d test runs, counted from the "
+           "first reset release" % len(files), ""]
     details = []
     builds = sorted({build_of(path) for path in files})
     modules = rtl_modules()

@@ -1,0 +1,183 @@
+bv_sched verification
+=====================
+
+bv_sched has one transaction-level reference model, written from the
+bv_sched interface specification. The top-level tests drive ``bv_sched_top``
+through its ports with cocotb on Verilator, and the arbiter, the hardest unit,
+has a unit testbench of its own. Every test runs with the bound SVA checkers of
+``dv/bv_sched/sva`` and the checker of the shared FIFO enabled (``--assert``).
+Every expected value comes from the model or from the specification.
+
+Reference model
+---------------
+
+``dv/bv_sched/sched_model.py`` models the whole block edge by edge. Each call
+of ``edge()`` takes the transfers of one rising edge of ``clk_core`` (notices
+lane 0 first, the ports whose grant is taken, reports, PFC frames and an APB
+write completing at that edge), makes the picks of the cycle that ends there
+from the state held before it, and then applies every update of the edge, in
+the order the specification's rules give. Register addresses are typed from the
+specification's register tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Result
+   * - ``SchedModel(num_ports, num_prios, num_cells)``, ``reset()``
+     - a model in the reset state, pause timers at ``0xFFFF``
+   * - ``edge(enq, take, rpt, pfc, write)``
+     - ``pslverr`` of the write, or ``None``
+   * - ``grant_valid[p]``, ``grant_queue[p]``, ``irq``
+     - outputs in the cycle after the last edge
+   * - ``read(addr)``
+     - ``(data, pslverr)`` of a read whose first access cycle is the current
+       cycle
+   * - ``count``, ``deficit``, ``node_deficit``, ``tokens``, ``timer``,
+       ``outstanding``, ``status``, ``eligible``
+     - state for the tests, with no effect on the model
+
+``dv/bv_sched/test_sched_model.py`` checks the model against values worked out
+by hand from the specification: both pick levels, refill and fallback,
+pointers, deficit charge, refill, saturation and forfeit, the outstanding list,
+counts and enqueue errors, tokens, pause, and every register rule.
+
+Testbench
+---------
+
+``dv/bv_sched/sched_env.py`` drives every input and samples every output from
+one coroutine per cycle. Inputs change after the falling edge and are sampled
+in the read-only phase before the rising edge, so each transfer is given to the
+model at the edge that takes it. The scoreboard compares ``grant_valid``,
+``grant_queue`` and ``irq`` of every port in every cycle, and the data and
+``pslverr`` of every APB read, with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Behaviour
+   * - notices
+     - a queue of packets, each with its length, sent on both lanes at a
+       chosen rate
+   * - buffer and MAC
+     - ``grant_ready`` from a take probability or from a line-rate MAC that
+       spends length plus 20 bytes of credit per grant; reports in grant order
+       after a latency drawn per grant, with an optional override of the
+       reported length
+   * - PFC
+     - frames at chosen cycles, storms and zero-time frames
+   * - APB
+     - one access at a time, idle cycles between accesses, byte strobes
+   * - reset
+     - ``rst_core_n`` asserted at any point, with every pending transfer
+       dropped and an action in the cycle the readies rise
+   * - idle skipping
+     - with the model off, ``grant_ready`` held high and nothing else driven,
+       the bench sleeps until ``grant_valid`` rises or a report is due, so
+       long shaping runs cost no Python time while the port waits
+
+The builds come from ``dv/bv_sched/sched_runner.py``, through the same runner
+as the engine's, into ``build/sim_sched/<build>``, without coverage
+instrumentation.
+
+Bound checkers
+--------------
+
+Each checker waits for the first reset, because flops start from random values
+in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Properties
+   * - ``bv_sched_arb_checker``
+     - a pick only when the port can pick, and only of an eligible queue; an
+       eligible strict member is never passed over at either level; a DWRR
+       pick goes to a member with a positive deficit when one is eligible, and
+       in a refill to one whose deficit plus quantum is positive when one is;
+       at most 32 outstanding and no pick at 32; the outcome of every report;
+       the grant holds until taken; each deficit update against an independent
+       saturating sum; idle deficits hold still
+   * - ``bv_sched_backlog_checker``
+     - a pick only of a queue above zero; each count steps by its notices less
+       its pick and never passes ``NUM_CELLS``; the range and overflow errors
+   * - ``bv_sched_shaper_checker``
+     - each token update against the specification's equation computed three
+       bits wider; tokens hold with shaping off; tokens never above the burst
+       after the edge that lowers it
+   * - ``bv_sched_pause_checker``
+     - the accumulator adds only while a timer is above zero; a frame loads
+       exactly its time; a clear, a tick and a zero timer behave as specified;
+       timers reset to ``0xFFFF``
+   * - ``bv_sched_csr_checker``
+     - ``pready`` exactly once per access, in its second cycle; ``pslverr``
+       only with ``pready``; a rejected write changes no register, clears no
+       status bit and clears no pause timer
+   * - ``bv_sched_top_checker``
+     - readies, ``pready`` and grants low in reset; every input ready high
+       from the third edge after ``rst_core_n`` rises, counted from that port;
+       the grant payload holds until taken
+   * - ``bv_fifo_checker``
+     - the outstanding list of each arbiter never written while full or read
+       while empty, and its head held until read
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - What it checks
+   * - ``test_sched_random``
+     - default, all-minimum, all-maximum
+     - about 20,000 cycles of random traffic compared with the model in every
+       cycle: mixed strict and DWRR nodes and queues, shaping, backpressure on
+       every grant stream, report latency from 1 to 64 cycles, PFC frames,
+       storms and zero-time frames, pause clears, quanta, rates, bursts,
+       overheads and increments changed under traffic, node and strict flags
+       changed on a disabled port and a locked write on an enabled one, ports
+       disabled and enabled, status reads of every kind, and a reset under
+       traffic with an APB read and a notice in the cycle the readies rise
+   * - ``test_sched_errors``
+     - as listed in the file
+     - every row of the error behaviour (range on each lane, overflow, a
+       report with nothing outstanding, a zero-length report in mid-traffic),
+       every ``pslverr`` case, 32 outstanding grants, ``irq``, a W1C write
+       meeting a new error, deficit and token saturation from deposited
+       values, and fields of an idle notice lane
+   * - ``test_sched_targets``
+     - as listed in the file
+     - the targets in the README: notice-to-grant latency, work conservation,
+       line rate with reports 64 cycles late, DWRR byte shares with a
+       zero-length report in the run, shaped wire rate, pause timing with a
+       reset in mid-pause, strict order
+   * - ``test_sched_regs_header``
+     - none
+     - the generated C header is current and its addresses equal those typed
+       from the specification
+   * - ``test_sched_arb`` (unit)
+     - ``NUM_PRIOS`` 8 and 4
+     - the arbiter alone against an independent Python implementation of the
+       pick rules, with small quanta to reach the fallback, full lists, report
+       errors, deposits at both deficit bounds and a reset
+
+Deficit saturation cannot be reached through the ports within the
+specification's rules. A refill only reaches members at or below zero and a
+quantum is at most 1,048,575, so a deficit never passes that value, and 32
+outstanding reports of at most 16,383 bytes keep it above about -540,000. The
+saturation tests therefore deposit a value next to each lower bound and drive
+one refill or charge across it. The upper bound of a deficit is reached by no
+test.
+
+Mutants
+-------
+
+bv_sched has 30 rows of its own in the mutant table, ``dv/mutants/mutants.tsv``,
+drawn by ``scripts/mutants.py draw --block sched`` across its units and run
+by ``make mutants`` with the engine's rows. Four rows of the first draw did not
+build and left the table with their reasons, and a second draw added four.
+Every standing row is killed by the test named in its row.
