@@ -207,7 +207,9 @@ the specification was written.
      - A zero-length report pops the head of the list, charges nothing and
        sets ``RPT_ZERO``. Only a report with nothing outstanding is ignored.
      - ``test_sched_errors`` (``rpt_zero``, ``rpt_empty``), with grants,
-       counts and deficits compared with the model after the error
+       counts and deficits compared with the model after the error, and
+       ``test_sched_targets`` (``test_dwrr_byte_shares``, whose run holds a
+       zero-length report)
    * - DS3
      - Sixteen outstanding grants cover only 36 cycles of the grant-to-report
        loop at 64-byte line rate, so a late report caps the port at 85% of
