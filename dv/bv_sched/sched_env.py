@@ -6,10 +6,10 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, First, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from tb.env import reader, writer
+from tb.env import Waiting, reader, writer
 
 CLOCK_PS = 3000
 LEN_W = 14
@@ -88,7 +88,7 @@ class Access:
         self.across_reset = False
 
 
-class SchedEnv:
+class SchedEnv(Waiting):
     """Buffer, MACs, APB master and scoreboard around one bv_sched_top, all run from one clock coroutine."""
 
     def __init__(self, dut, seed=None, check=True):
@@ -252,16 +252,8 @@ class SchedEnv:
 
     # waiting
 
-    async def until(self, predicate, timeout=20000, what="condition"):
-        if predicate():
-            return
-        event = Event()
-        self.waiters.append((predicate, event, self.cycle + timeout, what))
-        await event.wait()
-        if self.stopped:
-            self.finish()
-        if not predicate():
-            raise AssertionError("timed out after %d cycles waiting for %s" % (timeout, what))
+    def now(self):
+        return self.cycle
 
     async def run(self, cycles):
         target = self.cycle + cycles
@@ -474,18 +466,6 @@ class SchedEnv:
             return None
         wake = min(wake)
         return wake if wake >= self.cycle + 2 else None
-
-    def _wake(self):
-        if not self.waiters:
-            return
-        keep = []
-        for entry in self.waiters:
-            predicate, event, deadline, _ = entry
-            if self.stopped or predicate() or self.cycle >= deadline:
-                event.set()
-            else:
-                keep.append(entry)
-        self.waiters = keep
 
     def _retire(self):
         """Apply the transfers of the edge that starts this cycle to the records and the model."""

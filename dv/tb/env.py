@@ -271,7 +271,38 @@ class ApbDriver:
         return txn
 
 
-class Env:
+class Waiting:
+    """Coroutines that wait on a condition of one per-cycle loop, each with a deadline in cycles.
+
+    The class that takes it keeps waiters and stopped, counts cycles in now(), calls _wake() once a
+    cycle and stops the run in finish().
+    """
+
+    async def until(self, predicate, timeout=20000, what="condition"):
+        if predicate():
+            return
+        event = Event()
+        self.waiters.append((predicate, event, self.now() + timeout, what))
+        await event.wait()
+        if self.stopped:
+            self.finish()
+        if not predicate():
+            raise AssertionError("timed out after %d cycles waiting for %s" % (timeout, what))
+
+    def _wake(self):
+        if not self.waiters:
+            return
+        keep = []
+        for entry in self.waiters:
+            predicate, event, deadline, _ = entry
+            if self.stopped or predicate() or self.now() >= deadline:
+                event.set()
+            else:
+                keep.append(entry)
+        self.waiters = keep
+
+
+class Env(Waiting):
     """Drivers, monitors, buffer, scheduler and scoreboard around one bv_top, run from one clock coroutine."""
 
     def __init__(self, dut, seed=None):
@@ -450,21 +481,12 @@ class Env:
 
     # waiting
 
+    def now(self):
+        return self.edge
+
     async def cycles(self, count):
         target = self.edge + count
         await self.until(lambda: self.edge >= target, timeout=count + 1)
-
-    async def until(self, predicate, timeout=20000, what="condition"):
-        if predicate():
-            return
-        event = Event()
-        deadline = self.edge + timeout
-        self.waiters.append((predicate, event, deadline, what))
-        await event.wait()
-        if self.stopped:
-            self.finish()
-        if not predicate():
-            raise AssertionError("timed out after %d cycles waiting for %s" % (timeout, what))
 
     async def done(self, tickets, timeout=2000):
         if isinstance(tickets, Ticket):
@@ -738,18 +760,6 @@ class Env:
             lane.held = None
         self.written = Config(self.regs).registers()
         self.config = Config(self.regs)
-
-    def _wake(self):
-        if not self.waiters:
-            return
-        keep = []
-        for entry in self.waiters:
-            predicate, event, deadline, what = entry
-            if self.stopped or predicate() or self.edge >= deadline:
-                event.set()
-            else:
-                keep.append(entry)
-        self.waiters = keep
 
     def _drive(self):
         rng = self.rng
