@@ -1,5 +1,14 @@
 # Belvedere-TM
 
+This repository holds two blocks of one 4 x 100GbE switch pipeline, each usable
+alone with its own top level, file list, registers, C register header,
+documents and tests: the admission engine Belvedere-TM (`bv_top`, `rtl/bv.f`)
+and the egress scheduler bv_sched (`bv_sched_top`, `rtl/sched.f`). They share
+only the common wrappers in `rtl/common` (clock gate, FIFO, reset synchronizer,
+RAM and credit counter) and the scripts.
+
+## Admission engine
+
 Belvedere-TM is the shared-buffer admission and congestion-signaling engine of
 one 4 x 100GbE switch pipeline. Every cycle it takes two enqueue requests and
 two releases over a buffer of 16,384 cells of 256 bytes. It answers each
@@ -30,7 +39,7 @@ scheduler and the MACs sit outside it.
  bv_top: reset synchronizer, port packing    bv_pwr: clock enables of every unit
 ```
 
-## Features
+### Features
 
 - Two enqueue verdicts and two releases accepted in every cycle, with no stall
   after acceptance, a request-to-verdict latency of 5 cycles and a
@@ -66,28 +75,7 @@ The behaviour at the ports and registers is specified in
 described in `doc/verification.rst`, `doc/formal.rst` and `doc/power.rst`, and
 the synthesis, layout and gate-level runs in `doc/signoff.rst`.
 
-## Running
-
-The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang,
-SymbiYosys and eqy, Icarus Verilog 13, Python 3.11 with cocotb 2.1.0, pytest
-and NumPy, and the OpenROAD flow with the ASAP7 platform. `.ci/run` installs
-the Python packages and runs the CI targets.
-
-| Command | What it does | In CI |
-|---|---|---|
-| `make test` | unit and top-level tests (pytest, cocotb on Verilator, bound SVA checkers on), collecting coverage; this is the test command | yes |
-| `make lint` | Verilator `-Wall` and slang on the three shipped builds | yes |
-| `make elab` | Yosys elaboration of the three builds, failing on latches outside the clock gate, loops, undriven and multiply driven nets | yes |
-| `make coverage` | merges the coverage of `make test` and checks lines, branches and cover points | yes |
-| `make formal` | SymbiYosys proofs at 2 ports, 2 priorities and 6-bit counters | yes |
-| `make mutants` | runs the table of deliberate test bugs in `dv/mutants/mutants.tsv` | yes |
-| `make power` | enabled-flop fraction at 10% load with the CG_FORCE comparison (also inside `make test`) | no |
-| `make synth` | OpenROAD flow synthesis of the default build, OpenSTA at the slow corner, cells per unit | no |
-| `make synth-commit` | the same for the commit path alone | no |
-| `make pnr` | the all-minimum build laid out unit by unit (`pnr-lanes`, `pnr-adm`, `pnr-acct`, `pnr-csr`, `pnr-pfc`, `pnr-ecn`, `pnr-stat`, `pnr-pwr`) | no |
-| `make gls` | the synthesized all-minimum netlist in Icarus, from X and with top-level traffic | no |
-
-## Measured results
+### Measured results
 
 Each figure was measured on the default build unless the row says otherwise,
 by the make target named beside it.
@@ -100,16 +88,15 @@ by the make target named beside it.
 | XOFF presented after the crossing update | within 4 cycles | 1 cycle at every crossing | `make test` (`test_top_pfc`) |
 | mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.049 points over the 18 depth points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
 | flops with an active enable at 10% load, whole block | at most 15% | mean 2.15%, 99th percentile 5.09%, worst cycle 7.53%; all-minimum 4.20%, all-maximum 1.95% | `make test` (`test_top_power`), `make power` |
-| line and branch coverage of rtl/ | 90% each, every cover point hit | counted by `verilator_coverage` from the first reset release, every point of every build: 100% of line points (786 of 786), 99.4% of branch points (938 of 944, the 6 missed all in the all-maximum build), all 43 cover points hit, no exclusion | `make coverage` |
+| line and branch coverage of the engine's RTL | 90% each, every cover point hit | counted by `verilator_coverage` from the first reset release, every point of every build: 100% of line points (786 of 786), 99.4% of branch points (938 of 944, the 6 missed all in the all-maximum build), all 43 cover points hit, no exclusion | `make coverage` |
 | formal proofs | conservation, no underflow, XOFF, one answer per request | 100 tasks pass, none undecided: bv_pfc XOFF and hysteresis (abc pdr, unbounded); one answer per request in order and on time for every lane (k-induction) and readiness after reset (bounded, depth 30); conservation and counter bounds of bv_acct (k-induction); that bv_commit only hands it batches it can take, with no return larger than its count (`bv_commit_returns`, k-induction helpers and one-step lemmas) and both halves of the enqueue guarantee (`bv_commit_enq`); the enqueue decision, its rooms and the admission leaf blocks; that a closed clock gate changes nothing (k-induction); and a bounded check of the returns from reset to depth 5 and 6 | `make formal` |
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 killed by their test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
 | setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +909.8 ps, 175,841 cells, 16,981 registers; the paths from the reset synchronizer, unbuffered before placement, are reported apart (see known issues) | `make synth` |
 | commit path alone, after synthesis | 0 or more | +1.04 ns, 74,960 cells; the RTL of the commit path has not changed since this was measured | `make synth-commit` |
 | layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | every unit routed with no DRC violation and passed: bv_lanes (+919.3 ps WC setup, +3.6 ps BC hold), bv_adm (+22.2, +0.7), bv_acct (+4.6, +14.7), bv_csr (+501.3, +26.6), bv_pfc (+467.6, +10.0) and bv_stat (+1,274.3, +8.8) on the final RTL, and bv_ecn (+648.5, +0.4) and bv_pwr (+763.2, +19.5) kept from an earlier layout of the same RTL and settings; the reset synchronizer and port packing of bv_top are not laid out (see known issues) | `make pnr` |
 | gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | on the final RTL: every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
-| CI wall time | 30 minutes on 8 cores, well inside 120 on 2 | 29.4 minutes for the whole `.ci/run` on 8 cores (fresh clone, empty HOME, two layouts routing beside it): lint 13 s, elab 13 s, test 17.3 min (173 tests), coverage 10 s, formal 9.9 min, mutants 86 s. `make formal` alone on 2 cores: 13.6 minutes (815 s, `taskset -c 6,7`, the other cores busy with a synthesis, a gate-level run and a layout). The whole run was not timed on 2 cores for this version | `.ci/run` |
 
-## Known issues
+### Known issues
 
 Each line is a failing check, a missed target or a part not yet built, with
 its reason.
@@ -157,3 +144,128 @@ its reason.
   batches hold every output ready until the batch is accepted.
 - The ports of bv_commit and bv_pwr that carry the S0 registers and the lane
   handshakes keep their `top_` prefix, although bv_lanes now drives them.
+
+## Egress scheduler
+
+bv_sched decides, for each egress port of the same pipeline, which queue sends
+the next packet. The packet buffer sends a notice when it stores a packet,
+takes the port's grants and reports the length of each granted packet when it
+reads its descriptor. The MAC of each port passes on the PFC frames that the
+link partner sends. Each port has four scheduling nodes and up to eight queues,
+picked by strict priority and then by deficit weighted round robin at both
+levels, with a token bucket per queue and a pause timer per priority.
+
+```
+  enq0/1          rpt[p]        rxpfc[p]                   APB4
+    |               |              |                         |
+ +--v-----------+   |       +------v-------+          +------v------+
+ | bv_sched_    |   |       | bv_sched_    |          | bv_sched_   +--> irq
+ | backlog      |   |       | pause        |          | csr         |
+ | packet counts|   |       | tick, timers |          | registers   |
+ +--+-------^---+   |       +------+-------+          +------+------+
+    |       |       |              | paused                  | configuration
+    |nonempty pick  |              |                         | and status
+ +--v-------+-------v--------------v-------------------------v--+
+ | bv_sched_arb, one per port                                   |
+ | node pick, queue pick, deficits, grant register,             +--> grant[p]
+ | 32 outstanding grants, report intake                         |
+ +--------------------+-------------------------^---------------+
+                      | charges                 | conform
+               +------v-------------------------+--+
+               | bv_sched_shaper: token buckets    |
+               +-----------------------------------+
+
+ bv_sched_top: reset synchronizer, input ready flag, port packing
+```
+
+### Features
+
+- One grant per port per cycle, picked in one cycle over two levels: the strict
+  member of highest index, else DWRR among the eligible members, with byte
+  deficits at the node and the queue level, refills that lose no cycle and
+  saturating deficits.
+- Charges on reports in grant order, with up to 32 grants outstanding per port;
+  a zero-length report keeps the outstanding list in step.
+- A token bucket per queue in wire bytes (the reported length plus a per-port
+  overhead), with 16 fractional bits of rate.
+- Received PFC: a pause timer per port and priority, counted in pause quanta
+  from a fractional tick, and held through a reset of the scheduler.
+- Two enqueue notices per cycle, and every enqueue, report and PFC input ready
+  in every cycle outside reset.
+- APB4 registers with `pslverr`, fields locked while their port is enabled,
+  sticky error bits with interrupt enables, and status reads of every count,
+  deficit, token bucket and pause timer. The C header
+  `include/bv_sched_regs.h` is generated from the same include file by
+  `scripts/gen_regs_h.py`.
+- The same build parameters as the engine, with the same three shipped builds.
+
+The `ID` register reads `0x42530001`. The behaviour at the ports and registers
+is specified in `doc/sched_interface.rst`, the units in
+`doc/sched_microarchitecture.rst` and the documents beside it, and
+verification in `doc/sched_verification.rst`. Synthesis is in
+`doc/signoff.rst`.
+
+### Measured results
+
+Each figure was measured at the top level of bv_sched by the test named,
+which `make test` runs, or by the make target named, on the default build
+unless the row says otherwise.
+
+| Result | Target | Measured | Test or target |
+|---|---|---|---|
+| notice to presented grant, idle enabled port | at most 3 cycles | 1 cycle for every notice, on every port and queue of the three builds (48, 4 and 96 notices) | `test_notice_to_grant_latency` |
+| work conservation | a grant loaded in every cycle that the throughput rule allows, all ports, 100,000 cycles, random readies | no allowed cycle missed in 106,042 over 99,998 cycles on 4 ports, and no grant loaded where the rule allowed none | `test_work_conservation` |
+| one queue of 64-byte frames, line-rate MAC, reports 64 cycles after the take | line rate | 0.99997 to 1.00004 of line rate (0.446 grants a cycle) on each of 4 ports over 19,999 cycles | `test_line_rate_64_byte_reports_64_late` |
+| DWRR byte shares, unequal quanta, lengths 64 to 9,216 bytes, reports 1 to 64 cycles late | within 1 percentage point over 100,000 grants a port, at node and queue level | largest error 0.186 points over 100,000 grants on each of 2 ports, with a zero-length report in the run | `test_dwrr_byte_shares` |
+| shaped wire rate at 1%, 10%, 50% and 100% of the port rate, 64-byte frames | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00000 and 1.00001 of the configured rate over 10,090 to 10,319 packets each, all-minimum build | `test_shaped_wire_rate_64_byte` |
+| the same with mixed lengths (64 to 16,383 bytes) | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00001 and 0.99998 over 10,092 to 10,322 packets each, all-minimum build | `test_shaped_wire_rate_mixed` |
+| pause | no pick of a paused priority from the cycle after the frame, a pause lasts its time within one tick, a zero-time frame resumes in the next cycle, a reset keeps a pause | 32, 8 and 64 timed pauses on the default, all-minimum and all-maximum builds, each ending within its tick; zero-time frames and `PAUSE_CLEAR` resume in the next cycle; after a reset in mid-pause every priority resumed exactly when its frame, clear or time said | `test_pause_timing` |
+| strict priority | an eligible strict queue or node never passed over | no violation in 24,968, 5,905 and 24,928 picks on the three builds | `test_strict_priority` |
+| model against the RTL | every grant and status read matching | about 20,000 cycles of random traffic on each of the three builds, every grant, `irq` and read matching | `test_random` |
+| mutants killed | 30 rows, at most 2 waived | 30 rows stand and all are killed by their tests, none waived; 4 rows of the first draw did not build | `make mutants` |
+| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +610.6 ps, 92,968 cells, 6,641 registers, on RTL equivalent to the final RTL | `make synth-sched` |
+
+### Known issues
+
+- No SymbiYosys proof of bv_sched is built yet. Its properties (picks only of
+  eligible queues, counts, strict order, pause, work conservation and the
+  outstanding list) run as bound SVA checkers in `make test` only.
+- `make coverage` does not count bv_sched, whose builds are not instrumented.
+- bv_sched has no layout. It is 92,968 cells after synthesis, past the 40,000
+  of a whole-block layout, and `make pnr` lays out the engine only.
+- The shaper is 39,513 of those cells, because every queue computes its charge
+  in adders of its own although only one queue of a port can be charged in a
+  cycle.
+- Deficit saturation cannot be reached through the ports within the
+  specification's rules. It is tested from deposited values at the lower
+  bounds, and the upper bound of a deficit is reached by no test.
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang,
+SymbiYosys and eqy, Icarus Verilog 13, Python 3.11 with cocotb 2.1.0, pytest
+and NumPy, and the OpenROAD flow with the ASAP7 platform. `.ci/run` installs
+the Python packages and runs the CI targets.
+
+| Command | What it does | In CI |
+|---|---|---|
+| `make test` | unit and top-level tests of both blocks (pytest, cocotb on Verilator, bound SVA checkers on), collecting the engine's coverage; this is the test command | yes |
+| `make lint` | Verilator `-Wall` and slang on the three shipped builds of each block | yes |
+| `make elab` | Yosys elaboration of the three builds of each block, failing on latches outside the clock gate, loops, undriven and multiply driven nets | yes |
+| `make coverage` | merges the engine's coverage from `make test` and checks lines, branches and cover points | yes |
+| `make formal` | SymbiYosys proofs of the engine at 2 ports, 2 priorities and 6-bit counters | yes |
+| `make mutants` | runs the table of deliberate test bugs in `dv/mutants/mutants.tsv`, 30 standing rows for each block | yes |
+| `make power` | enabled-flop fraction at 10% load with the CG_FORCE comparison (also inside `make test`) | no |
+| `make synth` | OpenROAD flow synthesis of the engine's default build, OpenSTA at the slow corner, cells per unit | no |
+| `make synth-commit` | the same for the engine's commit path alone | no |
+| `make synth-sched` | the same for the default build of bv_sched | no |
+| `make pnr` | the engine's all-minimum build laid out unit by unit (`pnr-lanes`, `pnr-adm`, `pnr-acct`, `pnr-csr`, `pnr-pfc`, `pnr-ecn`, `pnr-stat`, `pnr-pwr`) | no |
+| `make gls` | the engine's synthesized all-minimum netlist in Icarus, from X and with top-level traffic | no |
+
+The whole `.ci/run` was run once on a fresh clone with an empty HOME, pinned
+to two cores (`taskset -c 2,3`, the other cores busy with a layout), and passed
+in 63.5 minutes (124 CPU-minutes), against the aim of staying within 90 minutes
+on two cores: lint 16 s, elab 19 s, test 32.0 min (242 tests, 69 of them of
+bv_sched), coverage 12 s, formal 20.9 min, mutants 9.7 min (60 rows). The tests
+of bv_sched alone, builds included, took 4.3 minutes on two cores
+(`pytest -n 2 dv/bv_sched`).
