@@ -9,60 +9,22 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
+from sched_model import (
+    ERR_ENQ_OVERFLOW as ENQ_OVERFLOW, ERR_ENQ_RANGE as ENQ_RANGE, ERR_RPT_EMPTY as RPT_EMPTY,
+    ERR_RPT_ZERO as RPT_ZERO, LEN_MAX, NODE_CFG, NODE_DEFICIT, NODE_QUANTUM, OUT_DEPTH, PFC_CLASSES,
+    PORT_CTRL as CTRL, PORT_OUTSTANDING as OUTSTANDING, PORT_OVERHEAD as OVERHEAD, PORT_PAUSE_CLEAR as PAUSE_CLEAR,
+    PORT_PAUSE_INCR as PAUSE_INCR, QUANTUM_MAX, QUANTUM_MIN, QUEUE_BURST, QUEUE_CFG, QUEUE_COUNT, QUEUE_DEFICIT,
+    QUEUE_PAUSE, QUEUE_QUANTUM, QUEUE_RATE, QUEUE_SHAPE, QUEUE_TOKENS, QUEUE_TOKENS_FRAC, REG_BUILD as BUILD,
+    REG_ERR_ENABLE as ERR_ENABLE, REG_ERR_STATUS as ERR_STATUS, REG_ID as ID, SchedModel, node_addr as node_reg,
+    port_addr as port_reg, queue_addr as queue_reg)
 from tb.env import Waiting, reader, writer
 
 CLOCK_PS = 3000
 LEN_W = 14
-LEN_MAX = (1 << LEN_W) - 1
-PFC_CLASSES = 8
-OUT_DEPTH = 32
 RELEASE_EDGES = 3
 APB_LIMIT = 8
-
-# register map
-ID = 0x0000
-BUILD = 0x0004
-ERR_STATUS = 0x0010
-ERR_ENABLE = 0x0014
-ENQ_RANGE, ENQ_OVERFLOW, RPT_EMPTY, RPT_ZERO = (1 << bit for bit in range(4))
-
-CTRL = 0x00
-PAUSE_INCR = 0x04
-OVERHEAD = 0x08
-PAUSE_CLEAR = 0x0C
-OUTSTANDING = 0x10
-
-NODE_CFG = 0x0
-NODE_QUANTUM = 0x4
-NODE_DEFICIT = 0x8
-
-QUEUE_CFG = 0x00
-QUEUE_QUANTUM = 0x04
-QUEUE_SHAPE = 0x08
-QUEUE_RATE = 0x0C
-QUEUE_BURST = 0x10
-QUEUE_COUNT = 0x14
-QUEUE_DEFICIT = 0x18
-QUEUE_TOKENS = 0x1C
-QUEUE_TOKENS_FRAC = 0x20
-QUEUE_PAUSE = 0x24
-
-QUANTUM_MIN = 16383
-QUANTUM_MAX = (1 << 20) - 1
 DEFICIT_W = 22
 TOKEN_W = 38
-
-
-def port_reg(port, offset):
-    return 0x0100 + 0x20 * port + offset
-
-
-def node_reg(port, node, offset):
-    return 0x0400 + 0x10 * (4 * port + node) + offset
-
-
-def queue_reg(port, queue, offset):
-    return 0x1000 + 0x40 * (8 * port + queue) + offset
 
 
 def signed(value, width):
@@ -106,7 +68,6 @@ class SchedEnv(Waiting):
         self.check = check
         self.model = None
         if check:
-            from sched_model import SchedModel
             self.model = SchedModel(self.ports, self.prios, self.cells)
         self.cycle = 0
         ports = range(self.ports)
