@@ -231,8 +231,9 @@ unless the row says otherwise.
   eligible queues, counts, strict order, pause, work conservation and the
   outstanding list) run as bound SVA checkers in `make test` only.
 - `make coverage` does not count bv_sched, whose builds are not instrumented.
-- bv_sched has no layout. It is 92,968 cells after synthesis, past the 40,000
-  of a whole-block layout, and `make pnr` lays out the engine only.
+- bv_sched has no layout and no gate-level run. It is 92,968 cells after
+  synthesis, past the 40,000 of a whole-block layout, and `make pnr` and
+  `make gls` cover the engine only.
 - The shaper is 39,513 of those cells, because every queue computes its charge
   in adders of its own although only one queue of a port can be charged in a
   cycle.
