@@ -172,9 +172,9 @@ def build_sources():
     return configs + sources + checkers + hooks, includes, defines
 
 
-def _stamp(sources, includes, defines, parameters, args=None):
+def _stamp(sources, includes, defines, parameters, args):
     digest = hashlib.sha256()
-    for item in (build_args() if args is None else args) + sorted("%s=%s" % kv for kv in parameters.items()) + \
+    for item in args + sorted("%s=%s" % kv for kv in parameters.items()) + \
             sorted("%s=%s" % kv for kv in defines.items()):
         digest.update(item.encode())
     headers = []
