@@ -22,7 +22,7 @@ SCHED_ENV := BV_FLIST=rtl/sched.f BV_TOP=bv_sched_top
 SCHED_LINT := $(foreach b,$(BUILDS),lint-verilator-sched-$(b) lint-slang-sched-$(b))
 SCHED_ELAB := $(addprefix elab-sched-,$(BUILDS))
 
-.PHONY: lint elab test coverage formal mutants power synth synth-sched synth-commit gls pnr clean \
+.PHONY: lint elab test coverage formal mutants power synth synth-sched synth-commit gls pnr pnr-sched pnr-sched-min pnr-sched-arb clean \
 	$(LINT) $(ELAB) $(SCHED_LINT) $(SCHED_ELAB)
 
 lint: $(LINT) $(SCHED_LINT)
@@ -80,6 +80,16 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	syn/run_synth.sh pnr min $(PARAMS_min) $*
+
+# bv_sched's all-minimum build is laid out whole, and its arbiter alone at eight
+# queues, the size that the all-minimum build does not reach
+pnr-sched: pnr-sched-min pnr-sched-arb
+
+pnr-sched-min:
+	$(SCHED_ENV) syn/run_synth.sh pnr sched-min $(PARAMS_min)
+
+pnr-sched-arb:
+	BV_TOP_PARAMS="NUM_PRIOS 8" syn/run_synth.sh pnr sched $(PARAMS_default) sched_arb
 
 clean:
 	rm -rf build/lint build/elab build/syn build/mutants build/coverage

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: syn/run_synth.sh synth|pnr BUILD NUM_PORTS NUM_PRIOS NUM_CELLS [UNIT]
+# BV_TOP_PARAMS, when set, replaces the three parameters for a unit that takes fewer
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -22,7 +23,7 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 export TMPDIR=/tmp
 flow=(make -f "${FLOW_HOME:?}/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
   WORK_HOME="$work" FLOW_VARIANT="$build"
-  "VERILOG_TOP_PARAMS=NUM_PORTS $3 NUM_PRIOS $4 NUM_CELLS $5")
+  "VERILOG_TOP_PARAMS=${BV_TOP_PARAMS:-NUM_PORTS $3 NUM_PRIOS $4 NUM_CELLS $5}")
 
 # unit cell counts: the flow's synthesis script again, with SYNTH_KEEP_MODULES on the units and
 # its own folders, so the timed flat netlist is left alone. module names carry a $, which make
