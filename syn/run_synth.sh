@@ -137,7 +137,7 @@ EOF
 case $stage in
   synth)
     "${flow[@]}" synth
-    cat > "$work/synth_report.tcl" << EOF
+    cat > "$reports/synth_report.tcl" << EOF
 source \$::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
@@ -161,14 +161,14 @@ puts "synth $build: worst setup slack [format %.1f \$setup] ps at WC, [llength [
 puts "synth $build: with the unbuffered paths from the reset synchronizer, [format %.1f \$reset_setup] ps"
 if {\$setup >= 0 && \$flops > 0} { close [open $reports/synth.pass w] }
 EOF
-    "${flow[@]}" run RUN_SCRIPT="$work/synth_report.tcl" RUN_LOG_NAME_STEM=synth_report
+    "${flow[@]}" run RUN_SCRIPT="$reports/synth_report.tcl" RUN_LOG_NAME_STEM=synth_report
     if [ "$unit" = top ]; then
       unit_report || rm -f "$reports/synth.pass"
     fi
     ;;
   pnr)
     "${flow[@]}" finish
-    cat > "$work/pnr_report.tcl" << EOF
+    cat > "$reports/pnr_report.tcl" << EOF
 source \$::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef \$::env(RESULTS_DIR)/6_final.spef
@@ -185,7 +185,7 @@ foreach corner {WC BC} {
 }
 if {\$pass} { close [open $reports/pnr.pass w] }
 EOF
-    "${flow[@]}" run RUN_SCRIPT="$work/pnr_report.tcl" RUN_LOG_NAME_STEM=pnr_report
+    "${flow[@]}" run RUN_SCRIPT="$reports/pnr_report.tcl" RUN_LOG_NAME_STEM=pnr_report
     drc=$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9]*\).*/\1/p' "$work/logs/asap7/belvedere/$build/5_2_route.json")
     echo "pnr $build: router DRC violations ${drc:-missing}"
     [ "$drc" = 0 ] || rm -f "$reports/pnr.pass"
