@@ -63,7 +63,7 @@ Fixed widths
      - unsigned bytes, 16,383 to 1,048,575
    * - deficit
      - 22
-     - two's complement bytes, saturating at -2,097,152 and 2,097,151
+     - two's complement bytes, held at -2,097,152 at the low end
    * - shaper rate
      - 24
      - unsigned wire bytes per cycle, 16 fractional bits
@@ -72,7 +72,8 @@ Fixed widths
      - unsigned bytes
    * - tokens
      - 38
-     - two's complement bytes, 16 fractional bits, saturating at -2\ :sup:`37`
+     - two's complement bytes, 16 fractional bits, held at -2\ :sup:`37` at the
+       low end
    * - per-packet overhead
      - 8
      - unsigned bytes
@@ -324,7 +325,7 @@ Every queue and every node has a deficit. A strict member's deficit holds still:
 it gains nothing, is charged nothing and is not cleared. For a DWRR member, the
 deficit at each edge becomes
 
-``min(max(D + R - L, -2^21), 2^21 - 1)``
+``max(D + R - L, -2^21)``
 
 where ``D`` is its deficit, ``R`` its quantum if the cycle was a refill that
 names it and zero otherwise, and ``L`` the length of a report at that edge that
@@ -332,6 +333,14 @@ charges it. Then, if the member was empty in the cycle before the edge and the
 result is above zero, the deficit becomes zero. A queue is empty when its packet
 count is zero, and a node is empty when every queue that belongs to it is
 empty. A negative deficit is kept.
+
+A refill names only members whose deficit is zero or less, so a deficit never
+exceeds 1,048,575, the largest quantum, and needs no upper limit. While the
+strict flags and nodes stay as they are, a deficit also stays at or above
+-524,256, the charge of 32 outstanding grants of 16,383 bytes. The floor of
+-2\ :sup:`21` is reached only when charges land on a member that did not pay for
+them at its picks: grants picked while their queue was strict and reported after
+it became a DWRR member, or reported after their queue moved to another node.
 
 A report charges the queue at the head of the outstanding list of its port, and
 the node to which that queue belongs at the time of the report, each only if it
@@ -363,6 +372,12 @@ otherwise. A bucket above its burst, after ``QUEUE_BURST`` is lowered, drops to
 the burst at the next edge. With shaping off, the tokens hold still, reports do
 not charge them and the queue always conforms. Rates are in wire bytes, so 37.5
 bytes per cycle (``0x258000``) is the full rate of 100 Gb/s at 333.33 MHz.
+
+Tokens never exceed the largest burst, 1,048,575 bytes. While shaping stays on,
+they also stay at or above -532,416 bytes, the charge of 32 outstanding grants
+of 16,383 bytes plus an overhead of 255. The floor of -2\ :sup:`21` bytes
+(-2\ :sup:`37` in the token format) is reached only when shaping is switched on
+while grants picked with shaping off are outstanding.
 
 Pause
 ~~~~~
@@ -439,7 +454,7 @@ Requests that meet
    * - a grant taken and a pick of one port
      - the grant register loads the new pick at that edge
    * - a refill and a report charge of one deficit
-     - both apply, then the result saturates
+     - both apply, then the result is held at the floor
    * - a refill and a report charge of one bucket
      - the refill is capped at the burst before the charge
    * - a PFC frame and a ``PAUSE_CLEAR`` write naming one priority
