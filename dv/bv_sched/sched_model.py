@@ -11,11 +11,12 @@ QUANTUM_MIN = 16383
 QUANTUM_MAX = (1 << 20) - 1
 QUANTUM_RESET = 16384
 DEFICIT_MIN = -(1 << 21)
-DEFICIT_MAX = (1 << 21) - 1
+DEFICIT_BOUND = QUANTUM_MAX
 FRAC_W = 16
 TOKEN_MIN = -(1 << 37)
 RATE_MASK = (1 << 24) - 1
 BURST_MASK = (1 << 20) - 1
+TOKEN_BOUND = BURST_MASK << FRAC_W
 OVERHEAD_MASK = 0xFF
 OVERHEAD_RESET = 20
 PAUSE_MAX = 0xFFFF
@@ -115,8 +116,12 @@ def strobe_mask(strb):
     return mask
 
 
-def saturate_deficit(value):
-    return DEFICIT_MAX if value > DEFICIT_MAX else DEFICIT_MIN if value < DEFICIT_MIN else value
+class BoundError(AssertionError):
+    """A deficit or a bucket passed an upper bound that the specification rules out."""
+
+
+def floor_deficit(value):
+    return DEFICIT_MIN if value < DEFICIT_MIN else value
 
 
 def select(eligible, strict, deficit, quantum, pointer, size):
@@ -341,6 +346,8 @@ class SchedModel:
                 value = state.tokens[queue] + state.rate[queue]
                 if value > cap:
                     value = cap
+                if value > TOKEN_BOUND:
+                    raise BoundError("queue %d tokens %#x are above %d bytes" % (queue, value, BURST_MASK))
                 if charge is not None and charge[0] == queue:
                     value -= (charge[1] + state.overhead) << FRAC_W
                     if value < TOKEN_MIN:
@@ -411,9 +418,15 @@ class SchedModel:
                 touched_nodes.append(node)
 
         for node in touched_nodes:
-            node_deficit[node] = saturate_deficit(node_deficit[node])
+            value = node_deficit[node]
+            if value > DEFICIT_BOUND:
+                raise BoundError("node %d deficit %d is above %d" % (node, value, DEFICIT_BOUND))
+            node_deficit[node] = floor_deficit(value)
         for queue in touched_queues:
-            queue_deficit[queue] = saturate_deficit(queue_deficit[queue])
+            value = queue_deficit[queue]
+            if value > DEFICIT_BOUND:
+                raise BoundError("queue %d deficit %d is above %d" % (queue, value, DEFICIT_BOUND))
+            queue_deficit[queue] = floor_deficit(value)
 
     def _forfeit(self, state, queues, nodes):
         count = state.count

@@ -1,20 +1,23 @@
+import random
 import time
+
+import pytest
 
 try:
     from .sched_model import (
-        CFG_STRICT_BIT, DEFICIT_MAX, DEFICIT_MIN, ERR_ENQ_OVERFLOW, ERR_ENQ_RANGE, ERR_RPT_EMPTY, ERR_RPT_ZERO,
+        DEFICIT_BOUND, DEFICIT_MIN, LEN_MAX, QUANTUM_MAX, TOKEN_BOUND, BoundError, CFG_STRICT_BIT, ERR_ENQ_OVERFLOW, ERR_ENQ_RANGE, ERR_RPT_EMPTY, ERR_RPT_ZERO,
         NODE_CFG, NODE_DEFICIT, NODE_QUANTUM, PORT_CTRL, PORT_OUTSTANDING, PORT_OVERHEAD, PORT_PAUSE_CLEAR,
         PORT_PAUSE_INCR, QUEUE_BURST, QUEUE_CFG, QUEUE_CFG_NODE_LSB, QUEUE_COUNT, QUEUE_DEFICIT, QUEUE_PAUSE,
         QUEUE_QUANTUM, QUEUE_RATE, QUEUE_SHAPE, QUEUE_TOKENS, QUEUE_TOKENS_FRAC, REG_BUILD, REG_ERR_ENABLE,
-        REG_ERR_STATUS, REG_ID, TOKEN_MIN, SchedModel, node_addr, port_addr, queue_addr, saturate_deficit,
+        REG_ERR_STATUS, REG_ID, TOKEN_MIN, SchedModel, node_addr, port_addr, queue_addr, floor_deficit,
     )
 except ImportError:
     from sched_model import (
-        CFG_STRICT_BIT, DEFICIT_MAX, DEFICIT_MIN, ERR_ENQ_OVERFLOW, ERR_ENQ_RANGE, ERR_RPT_EMPTY, ERR_RPT_ZERO,
+        DEFICIT_BOUND, DEFICIT_MIN, LEN_MAX, QUANTUM_MAX, TOKEN_BOUND, BoundError, CFG_STRICT_BIT, ERR_ENQ_OVERFLOW, ERR_ENQ_RANGE, ERR_RPT_EMPTY, ERR_RPT_ZERO,
         NODE_CFG, NODE_DEFICIT, NODE_QUANTUM, PORT_CTRL, PORT_OUTSTANDING, PORT_OVERHEAD, PORT_PAUSE_CLEAR,
         PORT_PAUSE_INCR, QUEUE_BURST, QUEUE_CFG, QUEUE_CFG_NODE_LSB, QUEUE_COUNT, QUEUE_DEFICIT, QUEUE_PAUSE,
         QUEUE_QUANTUM, QUEUE_RATE, QUEUE_SHAPE, QUEUE_TOKENS, QUEUE_TOKENS_FRAC, REG_BUILD, REG_ERR_ENABLE,
-        REG_ERR_STATUS, REG_ID, TOKEN_MIN, SchedModel, node_addr, port_addr, queue_addr, saturate_deficit,
+        REG_ERR_STATUS, REG_ID, TOKEN_MIN, SchedModel, node_addr, port_addr, queue_addr, floor_deficit,
     )
 
 
@@ -367,10 +370,9 @@ def test_refill_and_charge_of_one_deficit():
     assert bench.grant() == 3 and bench.model.deficit(0, 3) == 14284
 
 
-def test_deficit_saturation():
-    # a refill comes only to members at or below zero and 32 grants at most are outstanding, so the ends
-    # are out of reach at the ports and the state is preset next to them
-    assert saturate_deficit(DEFICIT_MAX + 1) == 2097151 and saturate_deficit(DEFICIT_MIN - 1) == -2097152
+def test_deficit_floor_and_no_upper_limit():
+    assert floor_deficit(DEFICIT_MIN - 1) == -2097152 and floor_deficit(DEFICIT_MIN) == -2097152
+    assert floor_deficit(1 << 21) == 1 << 21
     bench = Bench()
     bench.start()
     bench.step(enq=[(0, 1), (0, 1)])
@@ -379,13 +381,130 @@ def test_deficit_saturation():
     state = bench.model.ports[0]
     state.queue_deficit[1] = -2097152 + 100
     state.node_deficit[0] = -2097152 + 300
-    # charge of 200 saturates the queue at -2^21 and brings the node to -2097052
+    # charge of 200 holds the queue at -2^21 and brings the node to -2097052
     bench.step(rpt={0: 200})
     assert bench.model.deficit(0, 1) == -2097152 and bench.model.node_deficit(0, 0) == -2097052
     assert bench.read(queue_addr(0, 1, QUEUE_DEFICIT)) == (0xFFE00000, False)
     assert bench.read(node_addr(0, 0, NODE_DEFICIT)) == (0xFFE00064, False)
-    state.queue_deficit[1] = 2097151
-    assert bench.read(queue_addr(0, 1, QUEUE_DEFICIT)) == (0x1FFFFF, False)
+
+
+def test_deficit_upper_end_from_zero():
+    bench = Bench()
+    bench.start(settings=[(queue_addr(0, 3, QUEUE_QUANTUM), QUANTUM_MAX),
+                          (node_addr(0, 0, NODE_QUANTUM), QUANTUM_MAX)])
+    bench.step(enq=[(0, 3), (0, 3)])
+    # one refill from zero at both levels, the grant held so the queue stays backlogged
+    bench.step()
+    assert bench.grant() == 3
+    assert bench.read(queue_addr(0, 3, QUEUE_DEFICIT)) == (0xFFFFF, False)
+    assert bench.read(node_addr(0, 0, NODE_DEFICIT)) == (0xFFFFF, False)
+    # the second pick is by rule 2 and adds nothing
+    assert bench.take() == 3
+    assert bench.model.deficit(0, 3) == DEFICIT_BOUND and bench.model.node_deficit(0, 0) == DEFICIT_BOUND
+
+
+@pytest.mark.parametrize("level", ["queue", "node"])
+def test_deficit_above_bound_raises(level):
+    bench = Bench()
+    bench.start()
+    state = bench.model.ports[0]
+    # a quantum past the field, preset because no write can set it
+    if level == "queue":
+        state.queue_quantum[2] = QUANTUM_MAX + 1
+    else:
+        state.node_quantum[0] = QUANTUM_MAX + 1
+    bench.step(enq=[(0, 2)])
+    with pytest.raises(BoundError, match="deficit 1048576"):
+        bench.step()
+
+
+def test_deficit_floor_from_strict_grants_reported_as_dwrr():
+    bench = Bench()
+    bench.start()
+    model = bench.model
+    cfg = queue_addr(0, 5, QUEUE_CFG)
+    seen = []
+    for round_index in range(6):
+        # strict picks pay nothing at the queue
+        bench.write(port_addr(0, PORT_CTRL), 0)
+        bench.write(cfg, queue_cfg(strict=1))
+        for _ in range(16):
+            bench.step(enq=[(0, 5), (0, 5)])
+        bench.write(port_addr(0, PORT_CTRL), 1)
+        while model.outstanding(0) < 32:
+            bench.step(take=(0,) if bench.grant() is not None else ())
+        assert model.deficit(0, 5) == (seen[-1] if seen else 0)
+        bench.write(port_addr(0, PORT_CTRL), 0, take=(0,))
+        bench.write(cfg, queue_cfg(strict=0))
+        for _ in range(32):
+            bench.step(rpt={0: 16383})
+        assert model.outstanding(0) == 0
+        seen.append(model.deficit(0, 5))
+    assert seen == [-524256, -1048512, -1572768, -2097024, -2097152, -2097152]
+    assert bench.read(queue_addr(0, 5, QUEUE_DEFICIT)) == (0xFFE00000, False)
+    # the node was refilled at its picks and charged at the reports, so it stays in range
+    assert -524256 <= model.node_deficit(0, 0) <= 16384
+
+    # served again through refills: two picks by rule 4, then one by rule 3
+    bench.write(queue_addr(0, 5, QUEUE_QUANTUM), QUANTUM_MAX)
+    bench.write(port_addr(0, PORT_CTRL), 1)
+    expected = -2097152
+    for step in range(3):
+        bench.step(enq=[(0, 5)])
+        bench.step()
+        assert bench.grant() == 5
+        expected += QUANTUM_MAX
+        assert model.deficit(0, 5) == expected
+        bench.step(take=(0,), rpt={0: 1000})
+        expected = 0 if expected - 1000 > 0 else expected - 1000
+        assert model.deficit(0, 5) == expected
+    assert expected == 0
+
+
+def test_node_deficit_floor_by_moving_a_queue():
+    bench = Bench()
+    bench.start(settings=[(queue_addr(0, 2, QUEUE_CFG), queue_cfg(strict=1, node=1))])
+    model = bench.model
+    seen = []
+    for _ in range(5):
+        bench.write(port_addr(0, PORT_CTRL), 0)
+        bench.write(queue_addr(0, 2, QUEUE_CFG), queue_cfg(strict=1, node=1))
+        for _ in range(16):
+            bench.step(enq=[(0, 2), (0, 2)])
+        bench.write(port_addr(0, PORT_CTRL), 1)
+        while model.outstanding(0) < 32:
+            bench.step(take=(0,) if bench.grant() is not None else ())
+        bench.write(port_addr(0, PORT_CTRL), 0, take=(0,))
+        # node 3 is charged for grants that node 1 picked
+        bench.write(queue_addr(0, 2, QUEUE_CFG), queue_cfg(strict=1, node=3))
+        for _ in range(32):
+            bench.step(rpt={0: 16383})
+        seen.append(model.node_deficit(0, 3))
+    assert seen == [-524256, -1048512, -1572768, -2097024, -2097152]
+    assert 0 <= model.node_deficit(0, 1) <= 16384 and model.deficit(0, 2) == 0
+
+
+def test_node_deficit_floor_by_strict_node_made_dwrr():
+    bench = Bench()
+    bench.start()
+    model = bench.model
+    seen = []
+    for _ in range(5):
+        bench.write(port_addr(0, PORT_CTRL), 0)
+        bench.write(node_addr(0, 2, NODE_CFG), 1)
+        bench.write(queue_addr(0, 7, QUEUE_CFG), queue_cfg(node=2))
+        for _ in range(16):
+            bench.step(enq=[(0, 7), (0, 7)])
+        bench.write(port_addr(0, PORT_CTRL), 1)
+        while model.outstanding(0) < 32:
+            bench.step(take=(0,) if bench.grant() is not None else ())
+        bench.write(port_addr(0, PORT_CTRL), 0, take=(0,))
+        bench.write(node_addr(0, 2, NODE_CFG), 0)
+        for _ in range(32):
+            bench.step(rpt={0: 16383})
+        seen.append(model.node_deficit(0, 2))
+    assert seen == [-524256, -1048512, -1572768, -2097024, -2097152]
+    assert bench.read(node_addr(0, 2, NODE_DEFICIT)) == (0xFFE00000, False)
 
 
 def test_forfeit_only_of_positive_deficit_of_empty_member():
@@ -575,6 +694,93 @@ def test_shaping_off_holds_still_and_conforms():
     bench.write(queue_addr(0, 4, QUEUE_SHAPE), 1)
     bench.step(enq=[(0, 4)])
     assert bench.model.tokens(0, 4) == -(49 << 16) and not bench.model.eligible(0, 4)
+
+
+def test_token_upper_end_at_largest_burst():
+    bench = Bench()
+    for address, value in shaped(0, 6, 0xFFFFFF, 0xFFFFF):
+        bench.write(address, value)
+    # 4095 refills are below the cap and the 4096th reaches it
+    bench.idle(4095)
+    assert bench.model.tokens(0, 6) == 4095 * 0xFFFFFF
+    bench.idle(1)
+    assert bench.model.tokens(0, 6) == TOKEN_BOUND
+    bench.idle(3)
+    assert bench.read(queue_addr(0, 6, QUEUE_TOKENS)) == (0xFFFFF, False)
+    assert bench.read(queue_addr(0, 6, QUEUE_TOKENS_FRAC)) == (0, False)
+
+
+def test_tokens_above_bound_raise():
+    bench = Bench()
+    for address, value in shaped(0, 1, 0x10000, 0xFFFFF):
+        bench.write(address, value)
+    # a burst past the field, preset because no write can set it
+    bench.model.ports[0].burst[1] = 1 << 20
+    bench.model.ports[0].tokens[1] = TOKEN_BOUND
+    with pytest.raises(BoundError, match="tokens"):
+        bench.step()
+
+
+def test_token_floor_from_grants_picked_with_shaping_off():
+    bench = Bench()
+    bench.start(settings=[(port_addr(0, PORT_OVERHEAD), 255)])
+    model = bench.model
+    shape = queue_addr(0, 4, QUEUE_SHAPE)
+    seen = []
+    for _ in range(5):
+        bench.write(shape, 0)
+        for _ in range(16):
+            bench.step(enq=[(0, 4), (0, 4)], take=(0,) if bench.grant() is not None else ())
+        while model.outstanding(0) < 32:
+            bench.step(take=(0,) if bench.grant() is not None else ())
+        bench.write(shape, 1, take=(0,))
+        for _ in range(32):
+            bench.step(rpt={0: 16383})
+        seen.append(model.tokens(0, 4))
+    # rate and burst zero, so every report takes 16,638 bytes
+    assert seen == [max(-532416 * k, -(1 << 21)) << 16 for k in range(1, 6)]
+    assert seen[-1] == TOKEN_MIN
+    assert bench.read(queue_addr(0, 4, QUEUE_TOKENS)) == (0xFFE00000, False)
+    assert bench.read(queue_addr(0, 4, QUEUE_TOKENS_FRAC)) == (0, False)
+
+
+def test_bounds_hold_under_legal_random_stimulus():
+    rng = random.Random(11)
+    bench = Bench(ports=2, prios=8, cells=64)
+    model = bench.model
+    for port in range(2):
+        bench.start(port)
+    highest = lowest = tokens = 0
+    for _ in range(8000):
+        port = rng.randrange(2)
+        write = None
+        roll = rng.random()
+        if roll < 0.02:
+            write = (queue_addr(port, rng.randrange(8), QUEUE_QUANTUM), rng.choice((16383, 100000, QUANTUM_MAX)))
+        elif roll < 0.03:
+            write = (node_addr(port, rng.randrange(4), NODE_QUANTUM), rng.choice((16383, QUANTUM_MAX)))
+        elif roll < 0.04:
+            write = (queue_addr(port, rng.randrange(8), QUEUE_SHAPE), rng.randrange(2))
+        elif roll < 0.05:
+            write = (queue_addr(port, rng.randrange(8), QUEUE_BURST), rng.choice((0, 3000, 0xFFFFF)))
+        elif roll < 0.06:
+            write = (queue_addr(port, rng.randrange(8), QUEUE_RATE), rng.choice((0x8000, 0x258000, 0xFFFFFF)))
+        elif roll < 0.08:
+            write = (port_addr(port, PORT_CTRL), rng.randrange(2))
+        elif roll < 0.10:
+            write = (queue_addr(port, rng.randrange(8), QUEUE_CFG), queue_cfg(rng.randrange(2), rng.randrange(4)))
+        elif roll < 0.11:
+            write = (node_addr(port, rng.randrange(4), NODE_CFG), rng.randrange(2))
+        enq = [(rng.randrange(2), rng.randrange(8)) for _ in range(rng.randrange(3))]
+        take = [index for index in range(2) if model.grant_valid[index] and rng.random() < 0.8]
+        rpt = {index: rng.randint(1, 16383) for index in range(2) if model.outstanding(index) > rng.randrange(40)}
+        bench.step(enq=enq, take=take, rpt=rpt, write=write + (0xF,) if write else None)
+        for state in model.ports:
+            highest = max(highest, *state.queue_deficit, *state.node_deficit)
+            lowest = min(lowest, *state.queue_deficit, *state.node_deficit)
+            tokens = max(tokens, *state.tokens)
+    assert QUANTUM_MAX - LEN_MAX <= highest <= DEFICIT_BOUND and DEFICIT_MIN <= lowest
+    assert 0 < tokens <= TOKEN_BOUND
 
 
 # pause
