@@ -186,10 +186,11 @@ class SchedEnv(Waiting):
     def length(self, port, queue, rng):
         return 64
 
-    def notify(self, port, queue, count=1, length=None):
+    def notify(self, port, queue, count=1, length=None, at=None):
+        """Packets stored in a queue, each notice not taken before edge at."""
         for _ in range(count):
             size = length if length is not None else self.length(port, queue, self.rng)
-            self.notices.append((port, queue, size, 0))
+            self.notices.append((port, queue, size, at or 0))
 
     def notify_raw(self, lane_port, lane_queue, at=None):
         """A notice with any fields, not taken before edge at; it carries no packet."""
