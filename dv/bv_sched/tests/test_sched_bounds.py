@@ -13,7 +13,7 @@ TOKEN_FLOOR_BYTES = -(1 << 21)
 BURST_MAX = (1 << 20) - 1
 RATE_MAX = (1 << 24) - 1
 FRAC_MASK = 0xFFFF
-# the buffer must report a grant within 64 cycles of taking it
+# reports within 64 cycles of their take
 REPORT_LIMIT = 64
 REPORT_DELAY = 48
 ROUND_CHARGE = OUT_DEPTH * LEN_MAX
@@ -89,8 +89,8 @@ async def served_through_refills(env, port, queue, node):
         grant = env.presented[port][presented]
         env.expect(grant == (notice + 1, queue), "notice at edge %d: grant %s, the latency rule gives queue %d in "
                    "cycle %d" % (notice, grant, queue, notice + 1))
-        # each pick is a refill; the first two qualify under no rule but the fallback, and the third leaves a
-        # positive deficit on an empty queue, which is cleared before the report
+        # every pick is a refill, and the first two are fallback picks. The third leaves a positive deficit on an
+        # empty queue, which is cleared before the report.
         expected += QUANTUM_MAX
         expected = -1000 if expected > 0 else expected - 1000
         await expect_read(env, queue_reg(port, queue, QUEUE_DEFICIT), expected, "refill %d from the floor" % index)

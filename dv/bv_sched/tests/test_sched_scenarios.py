@@ -226,12 +226,12 @@ async def strict_beside_dwrr(dut):
 
 
 CASES = [
-    ("refill_both_levels", ("default", "min")),
-    ("fallback_pick", ("default", "min")),
-    ("notices_meet_pick", ("default", "min")),
-    ("pfc_while_stalled", ("default", "min")),
+    ("refill_both_levels", ("default", "min", "max")),
+    ("fallback_pick", ("default", "min", "max")),
+    ("notices_meet_pick", ("default", "min", "max")),
+    ("pfc_while_stalled", ("default", "min", "max")),
     ("every_port_picks", ("default", "max")),
-    ("strict_beside_dwrr", ("default", "min")),
+    ("strict_beside_dwrr", ("default", "min", "max")),
 ]
 
 
