@@ -22,7 +22,7 @@ SCHED_ENV := BV_FLIST=rtl/sched.f BV_TOP=bv_sched_top
 SCHED_LINT := $(foreach b,$(BUILDS),lint-verilator-sched-$(b) lint-slang-sched-$(b))
 SCHED_ELAB := $(addprefix elab-sched-,$(BUILDS))
 
-.PHONY: lint elab test coverage formal mutants power synth synth-sched synth-commit gls pnr pnr-sched pnr-sched-min pnr-sched-arb clean \
+.PHONY: lint elab test coverage formal mutants power synth synth-sched synth-commit gls gls-sched pnr pnr-sched pnr-sched-min pnr-sched-arb clean \
 	$(LINT) $(ELAB) $(SCHED_LINT) $(SCHED_ELAB)
 
 lint: $(LINT) $(SCHED_LINT)
@@ -69,9 +69,12 @@ synth-sched:
 synth-commit:
 	syn/commit/run.sh
 
-# netlist of the all-minimum build from the flow, then Icarus from X and with traffic
+# the all-minimum netlist of a block from the flow, then Icarus from X and with traffic
 gls:
 	dv/gls/run.py
+
+gls-sched:
+	dv/gls/run.py --top bv_sched_top
 
 # the all-minimum build is past 40,000 cells, so each unit is laid out alone
 PNR_UNITS := adm acct lanes csr pfc ecn stat pwr

@@ -1,11 +1,10 @@
 import json
 import os
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
 
+import gate_level
+from gate_level import write_result
 from tb import mac, scenarios
 from tb.config import Config
 from tb.env import CLOCK_PS
@@ -25,9 +24,6 @@ PAYLOADS = {
     "pfc_valid": ("pfc_class_en", "pfc_quanta"),
 }
 
-RESET_CYCLES = 8
-AFTER_READY = 200
-
 # lossless group (0, 3) with alpha 1/16, so 40 then 20 cells cross the threshold of 940 free cells
 GROUP = (0, 3)
 QUEUE = (0, 0)
@@ -35,46 +31,7 @@ QUANTA = 0x1234
 RANDOM_CYCLES = 1500
 
 
-def known(handle):
-    return handle.value.is_resolvable
-
-
-def unknown_outputs(dut, names):
-    return [name for name in names if not known(getattr(dut, name))]
-
-
-def write_result(name, values):
-    path = os.environ.get("BV_GLS_OUT")
-    if path:
-        Path(path, name + ".json").write_text(json.dumps(values, indent=2) + "\n")
-
-
-# start from X
-
-def state_bits():
-    """Values of every flop and latch state net of the netlist, as the probe module gathers them."""
-    probe = cocotb.tops["bv_gls_probe"]
-    text = str(probe.state.value)
-    names = [tuple(entry) for entry in json.loads(Path(os.environ["BV_GLS_STATE"]).read_text())]
-    if len(text) != len(names):
-        raise AssertionError("probe has %d state bits, the netlist %d" % (len(text), len(names)))
-    # the probe vector is declared [N-1:0], so its string starts with the last bit
-    return dict(zip(reversed(names), text))
-
-
-@cocotb.test()
-async def from_x(dut):
-    errors = []
-    regs = RegMap(int(os.environ["BV_NUM_PORTS"]), int(os.environ["BV_NUM_PRIOS"]), int(os.environ["BV_NUM_CELLS"]))
-    ready_limit = regs.num_stat + 8
-
-    # nothing driven and no clock edge yet, so every flop and latch must still be X
-    start = state_bits()
-    defined = sorted(name for (name, _), bit in start.items() if bit not in "xX")
-    if defined:
-        errors.append("%d of %d state bits not X at time 0, first %s" % (len(defined), len(start), defined[:5]))
-
-    # inputs known, reset asserted, then the clock
+def idle(dut):
     for name in ("enq0_valid", "enq1_valid", "rel0_valid", "rel1_valid", "psel", "penable", "pwrite"):
         getattr(dut, name).value = 0
     for prefix in ("enq0_", "enq1_", "rel0_", "rel1_"):
@@ -84,77 +41,16 @@ async def from_x(dut):
     dut.rel1_ect.value = 0
     for name in ("vrd0_ready", "vrd1_ready", "rsp0_ready", "rsp1_ready"):
         getattr(dut, name).value = 1
-    dut.pfc_ready.value = (1 << regs.ports) - 1
+    dut.pfc_ready.value = (1 << int(os.environ["BV_NUM_PORTS"])) - 1
     for name in ("paddr", "pwdata", "pstrb", "pprot"):
         getattr(dut, name).value = 0
-    dut.rst_core_n.value = 0
-    Clock(dut.clk_core, CLOCK_PS, unit="ps").start(start_high=False)
 
-    # reset held with the clock running
-    for cycle in range(RESET_CYCLES):
-        await FallingEdge(dut.clk_core)
-        await ReadOnly()
-        high = [name for name in READIES + VALIDS + ("pready",) if not known(getattr(dut, name))
-                or int(getattr(dut, name).value)]
-        if high:
-            errors.append("cycle %d of reset: %s not low" % (cycle, ", ".join(high)))
-    await FallingEdge(dut.clk_core)
-    dut.rst_core_n.value = 1
 
-    # every control output known from the release on
-    ready_cycle = {}
-    cycle = 0
-    first_unknown = None
-    while cycle < ready_limit + AFTER_READY:
-        await ReadOnly()
-        bad = unknown_outputs(dut, CONTROL)
-        if bad and first_unknown is None:
-            first_unknown = (cycle, bad)
-        if bad:
-            errors.append("cycle %d after release: %s not known" % (cycle, ", ".join(bad)))
-        for name in READIES:
-            if name not in ready_cycle and known(getattr(dut, name)) and int(getattr(dut, name).value):
-                ready_cycle[name] = cycle
-        valids = [name for name in VALIDS if known(getattr(dut, name)) and int(getattr(dut, name).value)]
-        if valids:
-            errors.append("cycle %d after release: %s high with no request offered" % (cycle, ", ".join(valids)))
-        await FallingEdge(dut.clk_core)
-        cycle += 1
-
-    # cycle 0 is the falling edge where rst_core_n rises, so cycle n is n edges after the release
-    first_ready = min(ready_cycle.values()) if ready_cycle else None
-    for name in READIES:
-        if name not in ready_cycle:
-            errors.append("%s never rose within %d cycles of the release" % (name, cycle))
-        elif ready_cycle[name] > ready_limit:
-            errors.append("%s rose %d cycles after the release, the specification's limit is %d"
-                          % (name, ready_cycle[name], ready_limit))
-    end = state_bits()
-    still_x = {}
-    still_x_kinds = {}
-    for (name, kind), bit in end.items():
-        if bit in "xXzZ":
-            scope = name.split(".", 1)[0] if "." in name.split("/", 1)[0] else "(top)"
-            still_x[scope] = still_x.get(scope, 0) + 1
-            still_x_kinds[kind] = still_x_kinds.get(kind, 0) + 1
-    result = {
-        "state_bits": len(start),
-        "state_bits_x_at_start": len(start) - len(defined),
-        "reset_cycles": RESET_CYCLES,
-        "checked_cycles": cycle,
-        "first_ready_cycle": first_ready,
-        "ready_cycle": ready_cycle,
-        "ready_limit": ready_limit,
-        "first_unknown": first_unknown,
-        "state_bits_x_at_end": sum(still_x.values()),
-        "state_bits_x_at_end_by_scope": still_x,
-        "state_bits_x_at_end_by_cell": still_x_kinds,
-        "errors": errors,
-    }
-    write_result("from_x", result)
-    cocotb.log.info("from X: %s", json.dumps(result))
-    if errors:
-        raise AssertionError("%d check(s) failed, first: %s" % (len(errors), "; ".join(errors[:6])))
+@cocotb.test()
+async def from_x(dut):
+    regs = RegMap(int(os.environ["BV_NUM_PORTS"]), int(os.environ["BV_NUM_PRIOS"]), int(os.environ["BV_NUM_CELLS"]))
+    await gate_level.from_x(dut, "clk_core", "rst_core_n", CLOCK_PS, idle, CONTROL, READIES, VALIDS,
+                            regs.num_stat + 8)
 
 
 # traffic on the netlist

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Gate-level simulation of the all-minimum build in Icarus, from X and with top-level traffic."""
+"""Gate-level simulation of one build of a block in Icarus, from X and with top-level traffic."""
 
 import argparse
 import json
@@ -7,20 +7,29 @@ import os
 import re
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
+from collections import namedtuple
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
-for path in (HERE, HERE.parent):
+SCHED = HERE.parent / "bv_sched"
+for path in (HERE, HERE.parent, SCHED, SCHED / "tests"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
+import sched_runner  # noqa: E402
+from gate_level import PROBE  # noqa: E402
 from tb import runner  # noqa: E402
 
-BUILD = "min"
-TOP = "bv_top"
-PROBE = "bv_gls_probe"
+Block = namedtuple("Block", "top file_list builds module prefix")
+
+# the engine keeps the flow variant names of its builds, bv_sched's carry the prefix of make synth-sched
+BLOCKS = {
+    "bv_top": Block("bv_top", "rtl/bv.f", runner.BUILDS, "netlist", ""),
+    "bv_sched_top": Block("bv_sched_top", "rtl/sched.f", sched_runner.BUILDS, "sched_netlist", "sched-"),
+}
 TESTS = ("from_x", "traffic")
 
 # the enable latch of the clock gate and every flop store their state in these primitives
@@ -42,26 +51,33 @@ def tail(path, lines=40):
         return "(no log at %s)" % path
 
 
-def synthesize(work):
-    """Netlist of the all-minimum build from the synthesis step of the flow."""
+def netlist_path(work, variant):
+    return work / "results" / "asap7" / "belvedere" / variant / "1_2_yosys.v"
+
+
+def synthesize(block, build, work):
+    """Netlist of one build from the synthesis step of the flow."""
     flow_home = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
     if not Path(flow_home, "Makefile").is_file():
         fail("no OpenROAD flow at %s" % flow_home)
-    params = runner.BUILDS[BUILD]
-    netlist = work / "results" / "asap7" / "belvedere" / BUILD / "1_2_yosys.v"
-    env = dict(os.environ, FLOW_HOME=flow_home, TMPDIR="/tmp", BV_FLIST="rtl/bv.f", DESIGN_NAME=TOP)
+    params = block.builds[build]
+    variant = block.prefix + build
+    netlist = netlist_path(work, variant)
+    env = dict(os.environ, FLOW_HOME=flow_home, TMPDIR="/tmp", BV_FLIST=block.file_list, DESIGN_NAME=block.top)
     # the flow is a make of its own, and yosys-abc hangs on a long TMPDIR
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
         env.pop(name, None)
     command = ["make", "-f", str(Path(flow_home, "Makefile")), "DESIGN_CONFIG=%s" % (ROOT / "syn" / "config.mk"),
-               "WORK_HOME=%s" % work, "FLOW_VARIANT=%s" % BUILD,
+               "WORK_HOME=%s" % work, "FLOW_VARIANT=%s" % variant,
                "VERILOG_TOP_PARAMS=NUM_PORTS %(NUM_PORTS)d NUM_PRIOS %(NUM_PRIOS)d NUM_CELLS %(NUM_CELLS)d" % params,
                str(netlist)]
-    log = work / "synth.log"
+    log = work / ("synth-%s.log" % variant)
     work.mkdir(parents=True, exist_ok=True)
-    print("gls: synthesis of the %s build, log %s" % (BUILD, log), flush=True)
+    print("gls: synthesis of %s, build %s, log %s" % (block.top, build, log), flush=True)
+    start = time.monotonic()
     with open(log, "w") as handle:
         status = subprocess.run(command, cwd=ROOT, env=env, stdout=handle, stderr=subprocess.STDOUT).returncode
+    print("gls: synthesis ended after %d s" % (time.monotonic() - start))
     if status != 0 or not netlist.is_file():
         fail("synthesis failed (exit %d):\n%s" % (status, tail(log)))
     return netlist
@@ -110,7 +126,7 @@ def state_nets(models):
     return nets, modules
 
 
-def netlist_cells(netlist):
+def netlist_cells(netlist, top):
     cells = []
     module = None
     for line in Path(netlist).read_text().splitlines():
@@ -123,16 +139,16 @@ def netlist_cells(netlist):
         match = INSTANCE.match(line)
         if match and match.group(1) not in KEYWORDS:
             cells.append((match.group(1), match.group(2)))
-    if module != TOP:
-        fail("the netlist's module is %s, not %s" % (module, TOP))
+    if module != top:
+        fail("the netlist's module is %s, not %s" % (module, top))
     if not cells:
         fail("no cell instance parsed from %s" % netlist)
     return cells
 
 
-def check_count(cells, work):
+def check_count(cells, work, variant):
     """The parsed instances must match the cell count of the flow's own report."""
-    report = work / "reports" / "asap7" / "belvedere" / BUILD / "synth_stat.txt"
+    report = work / "reports" / "asap7" / "belvedere" / variant / "synth_stat.txt"
     if not report.is_file():
         fail("no synthesis report at %s" % report)
     match = re.search(r"^\s*(\d+)\s+[-+.\dEe]+\s+cells\s*$", report.read_text(), re.M)
@@ -142,7 +158,7 @@ def check_count(cells, work):
         fail("%d cell instances parsed from the netlist, the synthesis report counts %s" % (len(cells), match.group(1)))
 
 
-def write_probe(cells, nets, modules, folder):
+def write_probe(cells, nets, modules, folder, top):
     """A second root that gathers the state net of every flop and latch into one vector."""
     unknown = sorted({kind for kind, _ in cells if kind not in modules})
     if unknown:
@@ -156,7 +172,7 @@ def write_probe(cells, nets, modules, folder):
     lines = ["module %s;" % PROBE, "", "  wire [%d:0] state;" % (len(bits) - 1), ""]
     for index, (_, name, net) in enumerate(bits):
         # an escaped name ends at white space
-        lines.append("  assign state[%d] = %s.%s%s.%s;" % (index, TOP, name, " " if name.startswith("\\") else "", net))
+        lines.append("  assign state[%d] = %s.%s%s.%s;" % (index, top, name, " " if name.startswith("\\") else "", net))
     lines += ["", "endmodule", ""]
     folder.mkdir(parents=True, exist_ok=True)
     probe = folder / (PROBE + ".v")
@@ -194,6 +210,8 @@ def results_of(xml_file, testcase):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--top", choices=sorted(BLOCKS), default="bv_top")
+    parser.add_argument("--build", choices=sorted(runner.BUILDS), default="min")
     parser.add_argument("--seed", type=int, default=901)
     parser.add_argument("--test", action="append", choices=TESTS, help="run only this test")
     parser.add_argument("--no-synth", action="store_true", help="reuse the netlist already in build/gls")
@@ -201,26 +219,29 @@ def main(argv=None):
 
     from cocotb_tools import runner as cocotb_runner
 
+    block = BLOCKS[args.top]
+    top = block.top
+    variant = block.prefix + args.build
     work = ROOT / "build" / "gls"
     if args.no_synth:
-        netlist = work / "results" / "asap7" / "belvedere" / BUILD / "1_2_yosys.v"
+        netlist = netlist_path(work, variant)
         if not netlist.is_file():
             fail("no netlist at %s" % netlist)
     else:
-        netlist = synthesize(work)
+        netlist = synthesize(block, args.build, work)
     models = cell_models()
     no_initializers(models + [netlist])
     nets, modules = state_nets(models)
-    sim = work / "sim"
-    cells = netlist_cells(netlist)
-    check_count(cells, work)
-    probe, names = write_probe(cells, nets, modules, sim)
+    sim = work / "sim" / variant
+    cells = netlist_cells(netlist, top)
+    check_count(cells, work, variant)
+    probe, names = write_probe(cells, nets, modules, sim, top)
 
     simulator = cocotb_runner.get_runner("icarus")
     try:
         simulator.build(
             sources=[netlist] + models + [probe],
-            hdl_toplevel=TOP,
+            hdl_toplevel=top,
             build_args=["-s", PROBE],
             build_dir=sim,
             timescale=("1ns", "1ps"),
@@ -230,7 +251,7 @@ def main(argv=None):
     except (RuntimeError, SystemExit, subprocess.CalledProcessError) as error:
         fail("Icarus build failed (%s):\n%s" % (error, tail(sim / "build.log")))
 
-    params = runner.BUILDS[BUILD]
+    params = block.builds[args.build]
     failed = []
     for testcase in args.test or TESTS:
         test_dir = sim / testcase
@@ -238,14 +259,15 @@ def main(argv=None):
         out.mkdir(parents=True, exist_ok=True)
         for old in out.glob("*.json"):
             old.unlink()
-        env = {"BV_BUILD": BUILD, "BV_SEED": str(args.seed), "BV_GLS_STATE": str(names), "BV_GLS_OUT": str(out)}
+        env = {"BV_BUILD": args.build, "BV_SEED": str(args.seed), "BV_GLS_STATE": str(names), "BV_GLS_OUT": str(out)}
         env.update({"BV_" + key: str(value) for key, value in params.items()})
         xml_file = test_dir / "results.xml"
         print("gls: running %s, log %s" % (testcase, test_dir / "sim.log"), flush=True)
+        start = time.monotonic()
         try:
             simulator.test(
-                test_module="netlist",
-                hdl_toplevel=TOP,
+                test_module=block.module,
+                hdl_toplevel=top,
                 hdl_toplevel_lang="verilog",
                 testcase=testcase,
                 seed=args.seed,
@@ -264,7 +286,7 @@ def main(argv=None):
         elif problem is None:
             problem = "no summary %s" % summary
         if problem is None:
-            print("gls: %s passed" % testcase)
+            print("gls: %s passed in %d s" % (testcase, time.monotonic() - start))
         else:
             print("gls: %s FAILED: %s\n%s" % (testcase, problem, tail(test_dir / "sim.log", 30)))
             failed.append(testcase)
