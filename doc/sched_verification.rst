@@ -173,6 +173,48 @@ saturation tests therefore deposit a value next to each lower bound and drive
 one refill or charge across it. The upper bound of a deficit is reached by no
 test.
 
+Gate-level run
+--------------
+
+``make gls-sched`` runs the engine's gate-level script, ``dv/gls/run.py``, with
+``--top bv_sched_top``. The all-minimum build is synthesized by the synthesis
+step of the OpenROAD flow with ``syn/config.mk`` into ``build/gls/`` and the
+netlist is simulated in Icarus under cocotb with the ASAP7 cell models, every
+flop and latch starting at X. The script and its failure rules are those of
+the engine, described in Belvedere-TM sign-off, under Gate-level simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``from_x``
+     - every input known with ``grant_ready`` high, ``rst_core_n`` low for 8
+       cycles with the clock running, then 203 cycles after the release
+     - every state bit X at time 0, every ready, ``grant_valid``, ``pready``
+       and ``irq`` low through reset, every control output known in every
+       cycle from the release on, every ready high at exactly the third edge
+       after the release, and ``grant_valid``, ``pready`` and ``irq`` low
+       throughout
+   * - ``traffic``
+     - the environment and model of the RTL tests: the configuration and
+       segments of ``test_sched_random`` for 6,000 cycles, with every grant
+       stream stalled half of the time until a segment changes it, a reset
+       under traffic halfway, then a drain and a read of every count and of
+       ``OUTSTANDING``
+     - every comparison of the RTL tests' scoreboard, every control output known
+       in every cycle, ``grant_queue`` known while ``grant_valid`` is high and
+       ``prdata`` known at the end of each read, and at least one grant taken,
+       one stalled grant cycle, one report, one read and one write in the run
+
+The control outputs are ``enq0_ready``, ``enq1_ready``, ``rpt_ready``,
+``rxpfc_ready``, ``grant_valid``, ``pready``, ``pslverr`` and ``irq``. The
+environment reads outputs through the simulator's integer value, which gives
+X as 0, so the gate-level test checks every output it reads for X before the
+environment samples it. Flops without a reset, such as the slots of the
+outstanding list, may stay X after reset, and only the outputs are checked.
+
 Mutants
 -------
 
