@@ -489,12 +489,17 @@ synthesis step of the flow with ``syn/config.mk`` into ``build/gls/`` and
 simulates the netlist in Icarus under cocotb, with the platform's cell models
 (the ``*RVT*.v`` files and ``empty.v``). The target is not run in CI, because
 the synthesis takes several minutes and the traffic test about as long again.
+The script takes the top (``--top``, ``bv_top`` unless given) and the build
+(``--build``, ``min`` unless given), so ``make gls-sched`` runs the same steps
+on bv_sched, as described in bv_sched verification (Gate-level run). Each
+build is synthesized under its own flow variant, logs to ``synth-<variant>.log``
+and simulates in ``build/gls/sim/<variant>/``.
 
 The flops and the clock-gate latches of the cell models keep their state in
 user-defined primitives that have no initial value, so every one of them starts
 at X. The target fails if the cell models or the netlist hold an ``initial``
 statement or a ``$deposit``. A second root module, ``bv_gls_probe``, is
-generated from the netlist into ``build/gls/sim/`` and gathers the state net of
+generated from the netlist into the simulation folder and gathers the state net of
 every flop and latch into one vector that the tests read.
 
 .. list-table:: Gate-level tests
