@@ -47,6 +47,17 @@ FORMAL_PROOFS := \
 	$(addprefix bv_commit_returns.,helpers totals bounds window returns parts2 parts3 parts4) \
 	$(addprefix bv_commit_returns.ret_,gr0 gs0 gs1 gh0 gh1 qr0 qr1 qs0 qs1)
 
+# bv_sched's backlog, shaper and pause units and its top level
+SCHED_UNIT_PROOFS := \
+	bv_sched_top.picks \
+	bv_sched_top.clear \
+	bv_sched_shaper \
+	bv_sched_pause \
+	bv_sched_backlog.cells15 \
+	bv_sched_backlog.cells12
+
+FORMAL_PROOFS += $(SCHED_UNIT_PROOFS)
+
 # proofs that do not finish yet, each listed with its reason in the known issues
 # of the formal document; they run and report, and their result does not fail the target
 FORMAL_KNOWN :=

@@ -1,0 +1,20 @@
+[tasks]
+cells15
+cells12
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+cells15: read_slang --top bv_sched_backlog_formal -I rtl/include rtl/bv_sched_backlog.v bv_sched_backlog_formal.sv -G NUM_CELLS=15
+cells12: read_slang --top bv_sched_backlog_formal -I rtl/include rtl/bv_sched_backlog.v bv_sched_backlog_formal.sv -G NUM_CELLS=12
+prep -top bv_sched_backlog_formal
+flatten
+opt -full
+
+[files]
+rtl ../rtl
+bv_sched_backlog_formal.sv
