@@ -15,7 +15,6 @@ module bv_sched_deficit (
   `include "bv_sched_defs.vh"
 
   localparam SUM_W = DEFICIT_W + 1;
-  localparam [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
   localparam [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
 
   input [DEFICIT_W-1:0] deficit;
@@ -36,12 +35,14 @@ module bv_sched_deficit (
   wire [SUM_W-1:0] boost_sum;
   wire [SUM_W-1:0] plain_sum;
   wire [SUM_W-1:0] refill_sum;
-  wire [DEFICIT_W-1:0] plain_sat;
-  wire [DEFICIT_W-1:0] refill_sat;
+  wire plain_low;
+  wire refill_low;
+  wire [DEFICIT_W-1:0] plain_floor;
+  wire [DEFICIT_W-1:0] refill_floor;
   wire [DEFICIT_W-1:0] plain_next;
   wire [DEFICIT_W-1:0] refill_next;
 
-  // one bit above the deficit holds every sum before saturation
+  // one bit above the deficit holds every sum before the floor
   assign deficit_ext = {deficit[DEFICIT_W-1], deficit};
   assign quantum_ext = {{(SUM_W - QUANTUM_W) {1'b0}}, quantum};
   assign charge_ext = charge ? {{(SUM_W - LEN_W) {1'b0}}, len} : {SUM_W{1'b0}};
@@ -55,14 +56,16 @@ module bv_sched_deficit (
   assign plain_sum = deficit_ext - charge_ext;
   assign refill_sum = deficit_ext + quantum_ext - charge_ext;
 
-  assign plain_sat = (plain_sum[SUM_W-1] == plain_sum[SUM_W-2]) ? plain_sum[DEFICIT_W-1:0] :
-                     plain_sum[SUM_W-1] ? DEFICIT_MIN : DEFICIT_MAX;
-  assign refill_sat = (refill_sum[SUM_W-1] == refill_sum[SUM_W-2]) ? refill_sum[DEFICIT_W-1:0] :
-                      refill_sum[SUM_W-1] ? DEFICIT_MIN : DEFICIT_MAX;
+  // only the floor is applied, because a refill names only a deficit of zero or less
+  // and so never carries a sum past the top of the range
+  assign plain_low = plain_sum[SUM_W-1] && !plain_sum[SUM_W-2];
+  assign refill_low = refill_sum[SUM_W-1] && !refill_sum[SUM_W-2];
+  assign plain_floor = plain_low ? DEFICIT_MIN : plain_sum[DEFICIT_W-1:0];
+  assign refill_floor = refill_low ? DEFICIT_MIN : refill_sum[DEFICIT_W-1:0];
 
   // clear when empty
-  assign plain_next = (empty && !plain_sat[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : plain_sat;
-  assign refill_next = (empty && !refill_sat[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : refill_sat;
+  assign plain_next = (empty && !plain_floor[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : plain_floor;
+  assign refill_next = (empty && !refill_floor[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : refill_floor;
 
   // the refill flag comes late from the pick and selects between finished results
   assign deficit_next = refill ? refill_next : plain_next;

@@ -35,7 +35,6 @@ module bv_sched_arb_checker (
 
   `include "bv_sched_defs.vh"
 
-  localparam integer DEFICIT_HIGH = (1 << (DEFICIT_W - 1)) - 1;
   localparam integer DEFICIT_LOW = -(1 << (DEFICIT_W - 1));
 
   input clk;
@@ -173,7 +172,6 @@ module bv_sched_arb_checker (
                                            logic empty);
     integer sum;
     sum = deficit + gain - charge;
-    if (sum > DEFICIT_HIGH) sum = DEFICIT_HIGH;
     if (sum < DEFICIT_LOW) sum = DEFICIT_LOW;
     if (empty && sum > 0) sum = 0;
     return sum;
