@@ -47,6 +47,10 @@ FORMAL_PROOFS := \
 	$(addprefix bv_commit_returns.,helpers totals bounds window returns parts2 parts3 parts4) \
 	$(addprefix bv_commit_returns.ret_,gr0 gs0 gs1 gh0 gh1 qr0 qr1 qs0 qs1)
 
+# bv_sched arbiter at four queues
+SCHED_ARB_PROOFS := $(addprefix bv_sched_arb.,deficit list pick cover)
+FORMAL_PROOFS += $(SCHED_ARB_PROOFS)
+
 # proofs that do not finish yet, each listed with its reason in the known issues
 # of the formal document; they run and report, and their result does not fail the target
 FORMAL_KNOWN :=
