@@ -56,7 +56,9 @@ The packet counts are not modelled. A queue may become empty or fill in any
 cycle, which covers every order of notices and picks that the backlog unit can
 produce. The lock assumption allows a configuration change at the edge that
 also sets ``cfg_enable``. The register block cannot do that, so the assumption
-is slightly weaker than the design's environment.
+is slightly weaker than the design's environment. In one run outside
+``make formal`` the ``pick``, ``list`` and ``deficit`` tasks also passed with
+the lock assumption removed, so none of their properties depends on it.
 
 Undefined values are driven freely. Variable part selects are mapped to gates
 and their out-of-range bits, together with every other ``x``, become
