@@ -47,6 +47,10 @@ FORMAL_PROOFS := \
 	$(addprefix bv_commit_returns.,helpers totals bounds window returns parts2 parts3 parts4) \
 	$(addprefix bv_commit_returns.ret_,gr0 gs0 gs1 gh0 gh1 qr0 qr1 qs0 qs1)
 
+# bv_sched arbiter at four queues
+SCHED_ARB_PROOFS := $(addprefix bv_sched_arb.,deficit list pick cover)
+FORMAL_PROOFS += $(SCHED_ARB_PROOFS)
+
 # bv_sched's backlog, shaper and pause units and its top level
 SCHED_UNIT_PROOFS := \
 	bv_sched_top.picks \
