@@ -1,7 +1,7 @@
 bv_sched formal verification
 ============================
 
-The units of bv_sched are proven alone with SymbiYosys, each at a small size
+The units of bv_sched and its top level are proven with SymbiYosys, each at a small size
 and with its inputs free except for what the bv_sched interface specification
 and the register block guarantee. Every harness is a module
 ``formal/bv_sched_*_formal.sv`` written with immediate assertions, and every

@@ -47,9 +47,10 @@ RUNS = [(8, 41, 6000), (4, 42, 6000)]
 NUM_NODES = 4
 OUT_DEPTH = 32
 DEFICIT_W = 22
-DEFICIT_HIGH = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_LOW = -(1 << (DEFICIT_W - 1))
 QUANTUM_W = 20
+# a refill is added only to a deficit of zero or less, so no deficit passes the largest quantum
+DEFICIT_HIGH = (1 << QUANTUM_W) - 1
 NODE_W = 2
 LEN_W = 14
 
@@ -80,7 +81,8 @@ def level_pick(eligible, strict, deficit, quantum, ptr):
 
 
 def saturate(value):
-    return min(max(value, DEFICIT_LOW), DEFICIT_HIGH)
+    assert value <= DEFICIT_HIGH, "deficit %d above the largest quantum" % value
+    return max(value, DEFICIT_LOW)
 
 
 class PortModel:
@@ -257,7 +259,7 @@ async def bench(dut):
             cfg = random_config(rng, prios)
             drive_config(dut, cfg)
 
-        # deficits near the ends of their range, written into the flops and the model alike
+        # deficits near the ends of their reachable range, written into the flops and the model alike
         if rng.random() < 0.02:
             value = rng.choice([DEFICIT_HIGH - rng.randrange(20000), DEFICIT_LOW + rng.randrange(20000)])
             if rng.random() < 0.5:
