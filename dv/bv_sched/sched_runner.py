@@ -8,6 +8,8 @@ SOURCE_ROOT = runner.SOURCE_ROOT
 BUILD_ROOT = Path(str(runner.BUILD_ROOT) + "_sched")
 TOPLEVEL = "bv_sched_top"
 FILE_LIST = SOURCE_ROOT / "rtl" / "sched.f"
+# line and branch coverage off in the checkers and the testbench, kept apart from the engine's exclusions
+COVERAGE_CONFIG = SOURCE_ROOT / "dv" / "bv_sched" / "coverage.vlt"
 
 BUILDS = {
     "default": {"NUM_PORTS": 4, "NUM_PRIOS": 8, "NUM_CELLS": 16384},
@@ -32,22 +34,30 @@ def public_config():
 
 
 def build_args():
-    return runner.BUILD_ARGS + runner.PUBLIC_ARGS
+    return runner.BUILD_ARGS + runner.PUBLIC_ARGS + (runner.COVERAGE_ARGS if runner.COVERAGE else [])
+
+
+def coverage_config():
+    if not COVERAGE_CONFIG.is_file():
+        raise FileNotFoundError("%s does not exist" % COVERAGE_CONFIG)
+    return COVERAGE_CONFIG
 
 
 def build_sources():
-    """Sources of rtl/sched.f, the bound checkers of the scheduler and the FIFO checker."""
+    """Sources of rtl/sched.f, the bound checkers of the scheduler, the FIFO checker and, with coverage, the reset hook."""
     sources, includes, defines = runner.read_file_list(FILE_LIST)
     checkers = sorted((SOURCE_ROOT / "dv" / "bv_sched" / "sva").glob("*.sv"))
     checkers.append(SOURCE_ROOT / "dv" / "sva" / "bv_fifo_checker.sv")
     include_dir = SOURCE_ROOT / "rtl" / "include"
     if include_dir not in includes:
         includes.append(include_dir)
-    configs = [runner.waiver_config(), public_config()]
-    return configs + sources + checkers, includes, defines
+    configs = [runner.waiver_config(), public_config()] + ([coverage_config()] if runner.COVERAGE else [])
+    hooks = [runner.COVERAGE_HOOK] if runner.COVERAGE else []
+    return configs + sources + checkers + hooks, includes, defines
 
 
-BENCH = runner.Bench(TOPLEVEL, BUILD_ROOT, BUILDS, build_sources, build_args, coverage=False)
+# counts go to build/coverage/sched/<build>, beside the engine's in build/coverage/top
+BENCH = runner.Bench(TOPLEVEL, BUILD_ROOT, BUILDS, build_sources, build_args, runner.COVERAGE, "sched")
 
 
 def build(name, waves=False):

@@ -44,3 +44,9 @@ bind bv_top bv_cov_zero u_cov_zero (
     .clk  (clk_core),
     .rst_n(rst_core_n)
 );
+
+// a bind whose target is not in the build is ignored, so one file serves both benches
+bind bv_sched_top bv_cov_zero u_cov_zero (
+    .clk  (clk_core),
+    .rst_n(rst_core_n)
+);

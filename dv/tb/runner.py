@@ -197,13 +197,14 @@ def _tail(path, lines=60):
 class Bench:
     """A top level with its builds: where they go, what they compile and whether they count coverage."""
 
-    def __init__(self, toplevel, root, builds, sources, args, coverage):
+    def __init__(self, toplevel, root, builds, sources, args, coverage, coverage_folder="top"):
         self.toplevel = toplevel
         self.root = root
         self.builds = builds
         self.sources = sources
         self.args = args
         self.coverage = coverage
+        self.coverage_folder = coverage_folder
 
 
 def top_bench():
@@ -263,7 +264,7 @@ def run(name, module, testcase, seed, waves=False, bench=None):
     log_file = test_dir / "sim.log"
     plusargs = ["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
     if bench.coverage:
-        coverage_file = COVERAGE_ROOT / "top" / name / ("%s.%s.dat" % (module, testcase))
+        coverage_file = COVERAGE_ROOT / bench.coverage_folder / name / ("%s.%s.dat" % (module, testcase))
         coverage_file.parent.mkdir(parents=True, exist_ok=True)
         if coverage_file.exists():
             coverage_file.unlink()
