@@ -78,8 +78,8 @@ model at the edge that takes it. The scoreboard compares ``grant_valid``,
        long shaping runs cost no Python time while the port waits
 
 The builds come from ``dv/bv_sched/sched_runner.py``, through the same runner
-as the engine's, into ``build/sim_sched/<build>``, without coverage
-instrumentation.
+as the engine's, into ``build/sim_sched/<build>``, with the coverage
+instrumentation described under Coverage below unless ``BV_COVERAGE=0``.
 
 Bound checkers
 --------------
@@ -172,6 +172,209 @@ outstanding reports of at most 16,383 bytes keep it above about -540,000. The
 saturation tests therefore deposit a value next to each lower bound and drive
 one refill or charge across it. The upper bound of a deficit is reached by no
 test.
+
+Coverage
+--------
+
+The top-level tests of bv_sched collect line, branch and cover-point coverage
+in the same simulations that check the design, as the engine's tests do, and
+``make coverage`` checks the counts in a report of their own beside the
+engine's. The rules of collection, zeroing and checking are those of the
+Coverage section of Belvedere-TM verification. This section gives what differs.
+
+Collection
+~~~~~~~~~~
+
+``dv/bv_sched/sched_runner.py`` builds ``bv_sched_top`` with the engine's
+coverage options, and each test writes its counts to
+``build/coverage/sched/<build>/<module>.<test>.dat``. The reset hook
+``bv_cov_zero`` is bound into ``bv_sched_top`` as well and zeroes every count
+at the first release of ``rst_core_n``. The arbiter's unit testbench is built
+without coverage and adds nothing to the figures.
+
+The configuration file ``dv/bv_sched/coverage.vlt`` is read by the scheduler's
+builds only. It turns line and branch coverage off in the checkers of
+``dv/bv_sched/sva``, in the FIFO checker and in ``dv/tb``, so their cover
+properties still count. The engine's ``dv/coverage.vlt`` is not read.
+
+Measures
+~~~~~~~~
+
+Lines and branches are counted over the modules of the files of
+``rtl/sched.f``, which are the bv_sched units and the shared reset
+synchronizer, FIFO and clock gate that they instantiate. A line or branch point of any other module fails
+the check. Both figures must be at least 90%, taken over the points of the
+three builds together.
+
+A cover point must be hit on every build that its row below names. The report
+gives the points hit of each build and of the three builds together.
+
+Exclusions
+~~~~~~~~~~
+
+An exclusion of ``rtl/`` code in ``dv/bv_sched/coverage.vlt`` must follow a
+comment that gives its reason, and ``make coverage`` fails on one that does
+not. A point that a test at the ports can reach is never excluded. The file
+holds one such exclusion, which names a line number and must move with the
+code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Points
+     - Reason
+   * - the loop ``g_class`` over the ignored PFC classes in ``bv_sched_pause``
+     - 1 line point in each build of eight priorities (default and
+       all-maximum)
+     - with ``NUM_PRIOS`` at 8 the loop has no iteration, and Verilator still
+       places a line point on it that nothing executes
+
+Report
+~~~~~~
+
+``make coverage`` writes the report of bv_sched to ``build/coverage/sched``
+(``report.txt``, ``annotated/``, ``coverage.info`` and ``merged.dat``, as
+for the engine). Besides the engine's checks, it fails when a build has no
+data file, when a data file is older than a file of ``rtl/sched.f``, a checker,
+the reset hook or ``dv/bv_sched/coverage.vlt``, and when a row of the table
+below gives no builds.
+
+Cover points
+~~~~~~~~~~~~
+
+``bv_sched_cover`` is bound into ``bv_sched_top`` and ``bv_sched_arb_cover``
+into each arbiter, so the second has one set of points per port. A cover point
+is hit on a build when any of its points was hit in a test of that build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Builds
+     - Reached when
+   * - ``c_outstanding_full``
+     - ``bv_sched_arb_cover``
+     - all
+     - a port has 32 grants outstanding
+   * - ``c_outstanding_drained``
+     - ``bv_sched_arb_cover``
+     - all
+     - the outstanding count of a port returns to zero after it reached 32,
+       with no reset between
+   * - ``c_refill_node``
+     - ``bv_sched_arb_cover``
+     - all
+     - a node-level refill pick: no eligible node is strict or has a deficit
+       above zero, and one has a deficit plus quantum above zero
+   * - ``c_refill_queue``
+     - ``bv_sched_arb_cover``
+     - all
+     - a queue-level refill pick in the chosen node, under the same rule
+   * - ``c_fallback_node``
+     - ``bv_sched_arb_cover``
+     - all
+     - a node-level pick in which no eligible node is strict or has a deficit
+       plus quantum above zero
+   * - ``c_fallback_queue``
+     - ``bv_sched_arb_cover``
+     - all
+     - a queue-level pick in the chosen node under the same rule
+   * - ``c_rpt_zero``
+     - ``bv_sched_arb_cover``
+     - all
+     - a report of length zero with a grant outstanding
+   * - ``c_rpt_empty``
+     - ``bv_sched_arb_cover``
+     - all
+     - a report with no grant outstanding
+   * - ``c_strict_beside_dwrr``
+     - ``bv_sched_arb_cover``
+     - all
+     - a pick from a node in which a strict and a DWRR queue are both eligible
+   * - ``c_enq_lanes_meet_pick``
+     - ``bv_sched_cover``
+     - all
+     - both notice lanes name one queue at the edge that ends a pick of it
+   * - ``c_enq_refused_full``
+     - ``bv_sched_cover``
+     - all
+     - a notice to a queue whose count is ``NUM_CELLS``
+   * - ``c_bucket_at_burst``
+     - ``bv_sched_cover``
+     - all
+     - a shaped queue with a burst above zero holds exactly its burst
+   * - ``c_bucket_below_zero``
+     - ``bv_sched_cover``
+     - all
+     - a shaped queue holds fewer than zero tokens
+   * - ``c_pfc_grant_stalled``
+     - ``bv_sched_cover``
+     - all
+     - a PFC frame naming a priority of the build is taken while the port's
+       grant is presented and not taken
+   * - ``c_pfc_zero_time``
+     - ``bv_sched_cover``
+     - all
+     - a PFC frame loads time zero into a priority whose timer is above zero
+   * - ``c_pause_clear_frame``
+     - ``bv_sched_cover``
+     - all
+     - a ``PAUSE_CLEAR`` write clears a priority paused by a frame, with no
+       frame for it at that edge
+   * - ``c_reset_in_pause``
+     - ``bv_sched_cover``
+     - all
+     - ``rst_core_n`` falls while a priority paused by a frame is still paused
+   * - ``c_apb_err_misaligned``
+     - ``bv_sched_cover``
+     - all
+     - ``pslverr`` for ``paddr[1:0]`` not zero alone
+   * - ``c_apb_err_unlisted``
+     - ``bv_sched_cover``
+     - all
+     - ``pslverr`` for a word address that names no register
+   * - ``c_apb_err_absent``
+     - ``bv_sched_cover``
+     - default, min
+     - ``pslverr`` for a register of a port or queue outside the build
+   * - ``c_apb_err_read_only``
+     - ``bv_sched_cover``
+     - all
+     - ``pslverr`` for a write to a read-only register
+   * - ``c_apb_err_locked``
+     - ``bv_sched_cover``
+     - all
+     - ``pslverr`` for a write to ``NODE_CFG`` or ``QUEUE_CFG`` of an enabled
+       port
+   * - ``c_apb_err_quantum_low``
+     - ``bv_sched_cover``
+     - all
+     - ``pslverr`` for a quantum write below 16,383
+   * - ``c_apb_err_quantum_high``
+     - ``bv_sched_cover``
+     - all
+     - ``pslverr`` for a quantum write above 1,048,575
+   * - ``c_all_ports_pick``
+     - ``bv_sched_cover``
+     - default, max
+     - every port picks in one cycle
+
+A priority counts as paused by a frame from the edge at which a frame loads a
+time above zero into it until its timer reaches zero, a frame loads zero, a
+``PAUSE_CLEAR`` write clears it or the logic is reset. The checker decodes
+the address from the specification's register map. The misaligned point needs
+an access that its word address would have made without error, and the
+read-only, locked and quantum points need an aligned address of a register
+inside the build, so each of these has exactly one cause. The unlisted and
+absent points need an aligned address.
+
+The all-maximum build has eight ports of eight queues, so every port and queue
+field of the register map lies inside it and ``c_apb_err_absent`` cannot be
+reached there. The all-minimum build has one port, where every pick is a pick
+of every port, so ``c_all_ports_pick`` says nothing on that build and is not
+required there.
 
 Mutants
 -------
