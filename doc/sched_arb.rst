@@ -42,18 +42,18 @@ Deficit update
 ``bv_sched_deficit`` computes the next deficit of one member. Both outcomes of
 the refill are formed from flops in parallel, ``D - L`` and ``D + Q - L`` in
 ``DEFICIT_W + 1`` bits, where ``L`` is the report length when the report charges
-this member and zero otherwise. A sum below -2\ :sup:`21` is held at
+this member and zero otherwise. A ``D - L`` below -2\ :sup:`21` is held at
 -2\ :sup:`21`, and a result above zero is then set to zero when the member is
 empty. The refill flag, which arrives last from the pick, selects between the
 two results. Applying the floor ahead of the select keeps it off the late path
 and gives the same value as applying it afterwards.
 
-There is no upper limit. A refill only reaches members whose deficit is zero or
-less, so ``D + Q - L`` is at most the largest quantum, 1,048,575, and a
-deficit never exceeds it. A sum with the top two bits ``01`` cannot occur, and
-the low ``DEFICIT_W`` bits of the sum are taken whenever the floor does not
-apply. The bound and the floor are proven on the arbiter alone (see the bv_sched
-formal verification, section Arbiter).
+Only ``D - L`` has a limit. A refill only reaches members whose deficit is zero
+or less, so ``D + Q - L`` is at most the largest quantum, 1,048,575, and a
+deficit never exceeds it. Every quantum is at least the largest length, 16,383,
+so ``D + Q - L`` is also at least ``D`` and never passes the floor. Its low
+``DEFICIT_W`` bits are taken as they are. The bound and the floor are proven on
+the arbiter alone (see the bv_sched formal verification, section Arbiter).
 
 A node refill reaches every eligible node. A queue refill reaches the eligible
 queues of the picked node only. A report charges the queue at the head of the

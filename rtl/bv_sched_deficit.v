@@ -36,9 +36,7 @@ module bv_sched_deficit (
   wire [SUM_W-1:0] plain_sum;
   wire [SUM_W-1:0] refill_sum;
   wire plain_low;
-  wire refill_low;
   wire [DEFICIT_W-1:0] plain_floor;
-  wire [DEFICIT_W-1:0] refill_floor;
   wire [DEFICIT_W-1:0] plain_next;
   wire [DEFICIT_W-1:0] refill_next;
 
@@ -56,16 +54,15 @@ module bv_sched_deficit (
   assign plain_sum = deficit_ext - charge_ext;
   assign refill_sum = deficit_ext + quantum_ext - charge_ext;
 
-  // only the floor is applied, because a refill names only a deficit of zero or less
-  // and so never carries a sum past the top of the range
+  // a charge can pass the floor only without a refill. A refill names a deficit of zero
+  // or less and adds a quantum of at least the largest length, so its sum stays between
+  // the old deficit and the largest quantum and needs no limit at either end.
   assign plain_low = plain_sum[SUM_W-1] && !plain_sum[SUM_W-2];
-  assign refill_low = refill_sum[SUM_W-1] && !refill_sum[SUM_W-2];
   assign plain_floor = plain_low ? DEFICIT_MIN : plain_sum[DEFICIT_W-1:0];
-  assign refill_floor = refill_low ? DEFICIT_MIN : refill_sum[DEFICIT_W-1:0];
 
   // clear when empty
   assign plain_next = (empty && !plain_floor[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : plain_floor;
-  assign refill_next = (empty && !refill_floor[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : refill_floor;
+  assign refill_next = (empty && !refill_sum[DEFICIT_W-1]) ? {DEFICIT_W{1'b0}} : refill_sum[DEFICIT_W-1:0];
 
   // the refill flag comes late from the pick and selects between finished results
   assign deficit_next = refill ? refill_next : plain_next;

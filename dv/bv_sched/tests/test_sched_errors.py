@@ -455,6 +455,8 @@ async def idle_fields(dut):
     ("default", "rpt_empty", 5204), ("default", "rpt_zero", 5205), ("min", "apb_errors", 5206),
     ("default", "apb_errors", 5207), ("max", "apb_errors", 5208), ("default", "outstanding_full", 5209),
     ("default", "irq_enable", 5210), ("min", "w1c_same_edge", 5211), ("default", "deficit_saturation", 5212),
-    ("default", "token_saturation", 5213), ("min", "idle_fields", 5214)])
+    ("default", "token_saturation", 5213), ("min", "idle_fields", 5214), ("default", "enq_overflow", 5215),
+    ("max", "enq_overflow", 5216), ("min", "rpt_empty", 5217), ("max", "rpt_empty", 5218), ("min", "rpt_zero", 5219),
+    ("max", "rpt_zero", 5220)])
 def test_errors(build, testcase, seed):
     sched_runner.run(build, "test_sched_errors", testcase, seed)

@@ -170,9 +170,10 @@ class PortModel:
 
 def random_config(rng, prios):
     def quantum():
-        # small quanta reach the fallback pick and deficits that stay negative after a refill
+        # the register block refuses quanta below the largest length; deficits deposited near the floor
+        # reach the fallback pick and deficits that stay negative after a refill
         if rng.random() < 0.3:
-            return rng.randrange(1, 4096)
+            return rng.randrange(16383, 20480)
         return rng.randrange(16383, 1 << QUANTUM_W)
 
     return {
