@@ -241,6 +241,57 @@ the specification was written.
      - ``test_sched_targets`` (``test_pause_timing``, reset in the middle of
        a pause)
 
+Egress scheduler closure
+------------------------
+
+Three findings were made on the finished RTL of bv_sched before its release.
+They change no rule at the ports except the statement of the deficit and token
+bounds in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DS6
+     - Every queue of the shaper formed its own charge terms (length plus
+       overhead, and the burst less the charge) in adders of its own, although
+       at most one queue of a port is charged in a cycle. The shaper was
+       39,513 of the 92,968 cells of the default build.
+     - low
+     - The charge is formed once per port. Each queue keeps its refill, its
+       charged sum and the burst compare.
+     - equivalence of the old and new unit, the scheduler tests, ``make
+       synth-sched``
+   * - DS7
+     - The deficit and token limits were thought unreachable. The upper
+       deficit limit and the floor of a refill sum are, because a refill
+       names only a deficit of zero or less and adds at least the largest
+       length. The floors are not: grants picked while their queue was
+       strict and reported after it became a DWRR member, grants reported
+       after their queue moved to another node, and grants picked with
+       shaping off and reported after it was switched on all charge a member
+       that did not pay for them at the pick, and repeated rounds reach the
+       floor.
+     - low
+     - The interface specification states both bounds and the sequences that
+       reach the floors. The unreachable limits are removed from the RTL, the
+       floors stay.
+     - ``test_sched_bounds`` (each floor and each upper end through the
+       ports, on the three builds), the ``deficit`` task of ``bv_sched_arb``
+       and the ``bv_sched_shaper`` proof
+   * - DS8
+     - The bound checkers of bv_sched had assertions but no cover properties,
+       so nothing showed that the test plan's cases happened.
+     - low
+     - Cover points of the test plan in ``bv_sched_cover``, checked by
+       ``make coverage`` on each build that can reach them.
+     - ``make coverage``
+
 Clock enables formed inside the units
 -------------------------------------
 
