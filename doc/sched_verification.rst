@@ -155,6 +155,20 @@ Tests
        line rate with reports 64 cycles late, DWRR byte shares with a
        zero-length report in the run, shaped wire rate, pause timing with a
        reset in mid-pause, strict order
+   * - ``test_sched_bounds``
+     - default, all-minimum, all-maximum
+     - every deficit and token floor reached through the ports by rounds of
+       32 outstanding grants of 16,383 bytes reported after a queue became a
+       DWRR member, after a queue moved to another node, after a node became
+       a DWRR member and after shaping was switched on, each read back and
+       then recovered under traffic, and a deficit and a bucket of exactly
+       1,048,575 bytes
+   * - ``test_sched_scenarios``
+     - as listed in the file
+     - refill picks at both levels, fallback picks, two notices meeting a
+       pick of one queue, a PFC frame on a stalled grant stream, every port
+       picking in one cycle, and a strict queue beside DWRR queues in one
+       node
    * - ``test_sched_regs_header``
      - none
      - the generated C header is current and its addresses equal those typed
@@ -162,16 +176,16 @@ Tests
    * - ``test_sched_arb`` (unit)
      - ``NUM_PRIOS`` 8 and 4
      - the arbiter alone against an independent Python implementation of the
-       pick rules, with small quanta to reach the fallback, full lists, report
-       errors, deposits at both deficit bounds and a reset
+       pick rules, with quanta near the smallest allowed, full lists, report
+       errors, deposits near both reachable deficit bounds and a reset
 
-Deficit saturation cannot be reached through the ports within the
-specification's rules. A refill only reaches members at or below zero and a
-quantum is at most 1,048,575, so a deficit never passes that value, and 32
-outstanding reports of at most 16,383 bytes keep it above about -540,000. The
-saturation tests therefore deposit a value next to each lower bound and drive
-one refill or charge across it. The upper bound of a deficit is reached by no
-test.
+The deficit and token floors are reached through the ports only by the
+configuration sequences that the interface specification names (Deficits and
+Shaping), so ``test_sched_bounds`` drives those sequences, with every report
+inside 64 cycles of its take. The model fails a run in which a deficit or a
+bucket passes 1,048,575 bytes, a bound that the specification states and the
+formal proofs of bv_sched_arb and bv_sched_shaper show. The deposit tests of
+``test_sched_errors`` remain, next to the floors only.
 
 Coverage
 --------
