@@ -53,30 +53,50 @@ queue. With shaping off the tokens see no enable, and ``shaper_conform`` is
 high. Otherwise ``shaper_conform`` is the inverted sign bit of the tokens.
 
 The update is made in one cycle and is not built as the chain of the equation.
-Three results are formed side by side from the flops and the inputs:
+At most one queue of a port is charged at an edge, so the charge is formed once
+per port, from the report and the registers of the port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Built as
+   * - named queue
+     - a one-hot decode of ``arb_charge_queue``, ANDed with
+       ``arb_charge_valid`` in each queue
+   * - length
+     - ``~L``, completed to ``-L`` by a carry-in in each queue
+   * - overhead
+     - ``-O``, negated from the register and so off the path of the report
+   * - ``B - L - O``
+     - the burst of the named queue, picked by an AND-OR over the decode, less
+       ``L`` and ``O`` in whole bytes (21 bits)
+
+Each queue keeps what only it can form, side by side from its flops and the
+terms of its port:
 
 .. list-table::
    :header-rows: 1
 
    * - Result
      - Built as
-   * - ``T + r - C``
-     - two carry-save rows over ``T``, ``r``, ``~(L * 2^16)`` and
-       ``~(O * 2^16)``, with the two carry-ins that complete the negations,
-       then one 39-bit adder
+   * - refill ``T + r``
+     - one 39-bit adder
    * - ``T + r >= B * 2^16``
-     - one carry-save row over ``T``, ``r`` and ``~(B * 2^16)`` with a
-       carry-in, then the sign of a 39-bit adder
-   * - ``B * 2^16 - C``
-     - ``B - L - O`` in whole bytes (21 bits), shifted into the token format
+     - bits 38 to 16 of the refill compared with ``B``
+   * - ``T + r - C``
+     - one carry-save row over bits 38 to 16 of the refill, ``~L`` and ``-O``,
+       then one 23-bit adder. The low 16 bits are those of the refill.
 
-The compare selects ``B * 2^16 - C`` when the refill reaches the burst and the
-charged sum otherwise. Only the charged sum can pass the floor, so it is
-clamped to ``-2^37`` before the select, from its two top bits. The longest
-path is therefore the charge decode of the port, two full-adder rows, the
-39-bit adder, the clamp, the select and the enable mux. ``L + O`` is not added
-ahead of the carry-save rows, because it would put a 15-bit adder in front of
-the 39-bit one.
+A charged queue takes ``B * 2^16 - C`` of its port when the refill reaches the
+burst and the charged sum otherwise. A queue without a charge takes
+``B * 2^16`` or the refill. Only the charged sum can pass the floor, so it is
+clamped to ``-2^37`` before the select, from its two top bits. The refill
+starts from flops and is complete before the length of a report arrives, so the
+longest path runs from the length through the carry-save row, the 23-bit adder,
+the clamp, the two selects and the enable mux. ``L + O`` is not added ahead of
+the row, because it would put a 15-bit adder in series with the 23-bit one on
+that path.
 
 The enable is ``shape_en && (charge || T != B * 2^16)``. A full bucket without
 a charge therefore sees no enable. A bucket above its burst, after

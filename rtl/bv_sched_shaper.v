@@ -38,106 +38,132 @@ module bv_sched_shaper #(
   output [NUM_QUEUES-1:0] shaper_conform;
   output [NUM_QUEUES*TOKEN_W-1:0] shaper_tokens;
 
+  // whole bytes of a sum, above the fraction
+  localparam HIGH_W = SUM_W - FRAC_W;
+
+  // charge terms of each port
+  wire [NUM_QUEUES-1:0] queue_named;
+  wire [NUM_PORTS*HIGH_W-1:0] port_len_term;
+  wire [NUM_PORTS*HIGH_W-1:0] port_overhead_term;
+  wire [NUM_PORTS*BYTES_W-1:0] port_burst_left;
+
+  genvar p;
+  genvar q;
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+      wire [QUEUE_W-1:0] charge_queue;
+      wire [LEN_W-1:0] charge_len;
+      wire [OVERHEAD_W-1:0] overhead;
+      wire [NUM_PRIOS*BURST_W-1:0] bursts;
+      wire [NUM_PRIOS-1:0] named;
+
+      assign charge_queue = arb_charge_queue[p*QUEUE_W+:QUEUE_W];
+      assign charge_len = arb_charge_len[p*LEN_W+:LEN_W];
+      assign overhead = cfg_overhead[p*OVERHEAD_W+:OVERHEAD_W];
+      assign bursts = cfg_burst[p*NUM_PRIOS*BURST_W+:NUM_PRIOS*BURST_W];
+
+      // queue named by the report, valid or not
+      for (q = 0; q < NUM_PRIOS; q = q + 1) begin : g_prio
+        localparam [31:0] PRIO = q;
+
+        assign named[q] = (charge_queue == PRIO[QUEUE_W-1:0]);
+      end
+
+      assign queue_named[p*NUM_PRIOS+:NUM_PRIOS] = named;
+
+      // the length is inverted and completed by the carry-in of each queue. The overhead is a
+      // register, so its negation is formed here, off the path of the report.
+      assign port_len_term[p*HIGH_W+:HIGH_W] = ~{{(HIGH_W - LEN_W) {1'b0}}, charge_len};
+      assign port_overhead_term[p*HIGH_W+:HIGH_W] = {HIGH_W{1'b0}} -
+          {{(HIGH_W - OVERHEAD_W) {1'b0}}, overhead};
+
+      // burst of the named queue
+      reg [BURST_W-1:0] charge_burst;
+      integer k;
+
+      always @(*) begin
+        charge_burst = {BURST_W{1'b0}};
+        for (k = 0; k < NUM_PRIOS; k = k + 1) begin
+          charge_burst = charge_burst | (bursts[k*BURST_W+:BURST_W] & {BURST_W{named[k]}});
+        end
+      end
+
+      // B - L - O in whole bytes, never below the floor
+      assign port_burst_left[p*BYTES_W+:BYTES_W] = {1'b0, charge_burst} -
+          {{(BYTES_W - LEN_W) {1'b0}}, charge_len} - {{(BYTES_W - OVERHEAD_W) {1'b0}}, overhead};
+    end
+  endgenerate
+
   genvar i;
   generate
     for (i = 0; i < NUM_QUEUES; i = i + 1) begin : g_queue
       localparam PORT = i / NUM_PRIOS;
-      localparam [31:0] PRIO = i % NUM_PRIOS;
-      localparam [QUEUE_W-1:0] PRIO_ID = PRIO[QUEUE_W-1:0];
 
       wire shape_en;
       wire [RATE_W-1:0] rate;
       wire [BURST_W-1:0] burst;
       wire charge;
-      wire [LEN_W-1:0] charge_len;
-      wire [OVERHEAD_W-1:0] charge_overhead;
       reg [TOKEN_W-1:0] tokens;
 
       assign shape_en = cfg_shape_en[i];
       assign rate = cfg_rate[i*RATE_W+:RATE_W];
       assign burst = cfg_burst[i*BURST_W+:BURST_W];
+      assign charge = arb_charge_valid[PORT] && queue_named[i];
 
-      // charge of this queue
-      assign charge = arb_charge_valid[PORT] &&
-          (arb_charge_queue[PORT*QUEUE_W+:QUEUE_W] == PRIO_ID);
-      assign charge_len = {LEN_W{charge}} & arb_charge_len[PORT*LEN_W+:LEN_W];
-      assign charge_overhead = {OVERHEAD_W{charge}} & cfg_overhead[PORT*OVERHEAD_W+:OVERHEAD_W];
+      // refill T + r
+      wire [ SUM_W-1:0] refill;
+      wire [HIGH_W-1:0] refill_high;
 
-      // operands, the charge terms inverted so that the carry-ins complete the negation
-      wire [SUM_W-1:0] token_term;
-      wire [SUM_W-1:0] rate_term;
-      wire [SUM_W-1:0] len_term;
-      wire [SUM_W-1:0] overhead_term;
-      wire [SUM_W-1:0] burst_term;
+      assign refill = {tokens[TOKEN_W-1], tokens} + {{(SUM_W - RATE_W) {1'b0}}, rate};
+      assign refill_high = refill[SUM_W-1:FRAC_W];
 
-      assign token_term = {tokens[TOKEN_W-1], tokens};
-      assign rate_term = {{(SUM_W - RATE_W) {1'b0}}, rate};
-      assign len_term = ~{{(SUM_W - LEN_W - FRAC_W) {1'b0}}, charge_len, {FRAC_W{1'b0}}};
-      assign overhead_term = ~{{(SUM_W - OVERHEAD_W - FRAC_W) {1'b0}}, charge_overhead, {FRAC_W{1'b0}}};
-      assign burst_term = ~{{(SUM_W - BURST_W - FRAC_W) {1'b0}}, burst, {FRAC_W{1'b0}}};
+      // T + r - C on the whole bytes, through one carry-save row
+      wire [HIGH_W-1:0] len_term;
+      wire [HIGH_W-1:0] overhead_term;
+      wire [HIGH_W-1:0] row_sum;
+      wire [HIGH_W-1:0] row_carry;
+      wire [HIGH_W-1:0] charged_high;
+      wire [ SUM_W-1:0] charged_sum;
 
-      // T + r - C through two carry-save rows
-      wire [SUM_W-1:0] row1_sum;
-      wire [SUM_W-1:0] row1_carry;
-      wire [SUM_W-1:0] row2_sum;
-      wire [SUM_W-1:0] row2_carry;
-      wire [SUM_W-1:0] charged_sum;
-
-      assign row1_sum = token_term ^ rate_term ^ len_term;
-      assign row1_carry = {
-        (token_term[SUM_W-2:0] & rate_term[SUM_W-2:0]) |
-            (token_term[SUM_W-2:0] & len_term[SUM_W-2:0]) |
-            (rate_term[SUM_W-2:0] & len_term[SUM_W-2:0]),
+      assign len_term = port_len_term[PORT*HIGH_W+:HIGH_W];
+      assign overhead_term = port_overhead_term[PORT*HIGH_W+:HIGH_W];
+      assign row_sum = refill_high ^ len_term ^ overhead_term;
+      assign row_carry = {
+        (refill_high[HIGH_W-2:0] & len_term[HIGH_W-2:0]) |
+            (refill_high[HIGH_W-2:0] & overhead_term[HIGH_W-2:0]) |
+            (len_term[HIGH_W-2:0] & overhead_term[HIGH_W-2:0]),
         1'b1
       };
-      assign row2_sum = row1_sum ^ row1_carry ^ overhead_term;
-      assign row2_carry = {
-        (row1_sum[SUM_W-2:0] & row1_carry[SUM_W-2:0]) |
-            (row1_sum[SUM_W-2:0] & overhead_term[SUM_W-2:0]) |
-            (row1_carry[SUM_W-2:0] & overhead_term[SUM_W-2:0]),
-        1'b1
-      };
-      assign charged_sum = row2_sum + row2_carry;
+      assign charged_high = row_sum + row_carry;
+      assign charged_sum = {charged_high, refill[FRAC_W-1:0]};
 
-      // T + r >= B from the sign of T + r - B
-      wire [SUM_W-1:0] cap_sum;
-      wire [SUM_W-1:0] cap_carry;
-      wire [SUM_W-1:0] cap_diff;
-      wire over_burst;
-
-      assign cap_sum = token_term ^ rate_term ^ burst_term;
-      assign cap_carry = {
-        (token_term[SUM_W-2:0] & rate_term[SUM_W-2:0]) |
-            (token_term[SUM_W-2:0] & burst_term[SUM_W-2:0]) |
-            (rate_term[SUM_W-2:0] & burst_term[SUM_W-2:0]),
-        1'b1
-      };
-      assign cap_diff = cap_sum + cap_carry;
-      assign over_burst = !cap_diff[SUM_W-1];
-
-      // B - C in whole bytes, never below the floor
-      wire [BYTES_W-1:0] burst_left;
-      wire [TOKEN_W-1:0] burst_tokens;
-
-      assign burst_left = {1'b0, burst} - {{(BYTES_W - LEN_W) {1'b0}}, charge_len} -
-          {{(BYTES_W - OVERHEAD_W) {1'b0}}, charge_overhead};
-      assign burst_tokens = {
-        {(LEVEL_W - BYTES_W) {burst_left[BYTES_W-1]}}, burst_left, {FRAC_W{1'b0}}
-      };
-
-      // floor clamp and burst select
+      // only the charged sum can pass the floor
       wire under_floor;
       wire [TOKEN_W-1:0] charged_tokens;
-      wire [TOKEN_W-1:0] tokens_next;
-      wire at_burst;
-      wire tokens_en;
 
       assign under_floor = charged_sum[SUM_W-1] && !charged_sum[SUM_W-2];
       assign charged_tokens = under_floor ? TOKEN_FLOOR : charged_sum[TOKEN_W-1:0];
-      assign tokens_next = over_burst ? burst_tokens : charged_tokens;
+
+      // burst cap
+      wire over_burst;
+      wire [BYTES_W-1:0] burst_left;
+      wire [TOKEN_W-1:0] burst_tokens;
+      wire [TOKEN_W-1:0] tokens_next;
+
+      assign over_burst = !refill[SUM_W-1] &&
+          (refill[SUM_W-2:FRAC_W] >= {{(LEVEL_W - BURST_W) {1'b0}}, burst});
+      assign burst_left = charge ? port_burst_left[PORT*BYTES_W+:BYTES_W] : {1'b0, burst};
+      assign burst_tokens = {
+        {(LEVEL_W - BYTES_W) {burst_left[BYTES_W-1]}}, burst_left, {FRAC_W{1'b0}}
+      };
+      assign tokens_next = over_burst ? burst_tokens
+          : charge ? charged_tokens : refill[TOKEN_W-1:0];
 
       // a full bucket without a charge keeps its value
-      assign at_burst = (tokens == {{(TOKEN_W - BURST_W - FRAC_W) {1'b0}}, burst, {FRAC_W{1'b0}}});
+      wire at_burst;
+      wire tokens_en;
+
+      assign at_burst  = (tokens == {{(TOKEN_W - BURST_W - FRAC_W) {1'b0}}, burst, {FRAC_W{1'b0}}});
       assign tokens_en = shape_en && (charge || !at_burst);
 
       always @(posedge clk or negedge rst_n) begin
