@@ -59,7 +59,9 @@ edge, which also clears ``pready`` and ``pslverr``. ``prdata`` holds its value
 until the next access and reads zero after a write or an error.
 
 Every register loads under an enable term, so a register that is not written
-sees no enable. No clock gate is used in the block.
+sees no enable. Each port ANDs the register selects of the command with its
+port select once, and a node or queue register takes its enable from that
+result and its own node or queue select. No clock gate is used in the block.
 
 Read mux
 ~~~~~~~~

@@ -92,11 +92,11 @@ A charged queue takes ``B * 2^16 - C`` of its port when the refill reaches the
 burst and the charged sum otherwise. A queue without a charge takes
 ``B * 2^16`` or the refill. Only the charged sum can pass the floor, so it is
 clamped to ``-2^37`` before the select, from its two top bits. The refill
-starts from flops and is complete before the length of a report arrives, so the
-longest path runs from the length through the carry-save row, the 23-bit adder,
-the clamp, the two selects and the enable mux. ``L + O`` is not added ahead of
-the row, because it would put a 15-bit adder in series with the 23-bit one on
-that path.
+depends only on flops, so the longest paths start at the report. The length
+passes through the carry-save row, the 23-bit adder, the clamp, the two selects
+and the enable mux. The reported queue passes through the burst pick, the
+21-bit subtraction and the selects. ``L + O`` is not added ahead of the row,
+because it would put a 15-bit adder in series with the 23-bit one.
 
 The enable is ``shape_en && (charge || T != B * 2^16)``. A full bucket without
 a charge therefore sees no enable. A bucket above its burst, after

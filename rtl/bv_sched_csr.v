@@ -375,10 +375,15 @@ module bv_sched_csr (
   genvar queue;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      // loads of this port, shared by its nodes and queues
+      wire [WRITE_SEL_W-1:0] port_load;
+
+      assign port_load = wr_load & {WRITE_SEL_W{wr_port_hot[port]}};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cfg_port_enable[port] <= 1'b0;
-        end else if (wr_load[SEL_CTRL] && wr_port_hot[port]) begin
+        end else if (port_load[SEL_CTRL]) begin
           cfg_port_enable[port] <= wr_data[PORT_CTRL_ENABLE_BIT];
         end
       end
@@ -386,7 +391,7 @@ module bv_sched_csr (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cfg_pause_incr[port*INCR_W+:INCR_W] <= INCR_RESET;
-        end else if (wr_load[SEL_PAUSE_INCR] && wr_port_hot[port]) begin
+        end else if (port_load[SEL_PAUSE_INCR]) begin
           cfg_pause_incr[port*INCR_W+:INCR_W] <= wr_data[INCR_W-1:0];
         end
       end
@@ -394,7 +399,7 @@ module bv_sched_csr (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cfg_overhead[port*OVERHEAD_W+:OVERHEAD_W] <= OVERHEAD_RESET;
-        end else if (wr_load[SEL_OVERHEAD] && wr_port_hot[port]) begin
+        end else if (port_load[SEL_OVERHEAD]) begin
           cfg_overhead[port*OVERHEAD_W+:OVERHEAD_W] <= wr_data[OVERHEAD_W-1:0];
         end
       end
@@ -404,7 +409,7 @@ module bv_sched_csr (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cfg_node_strict[port*NUM_NODES+node] <= 1'b0;
-          end else if (wr_load[SEL_NODE_CFG] && wr_port_hot[port] && wr_node_hot[node]) begin
+          end else if (port_load[SEL_NODE_CFG] && wr_node_hot[node]) begin
             cfg_node_strict[port*NUM_NODES+node] <= wr_data[NODE_CFG_STRICT_BIT];
           end
         end
@@ -412,7 +417,7 @@ module bv_sched_csr (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cfg_node_quantum[(port*NUM_NODES+node)*QUANTUM_W+:QUANTUM_W] <= QUANTUM_RESET;
-          end else if (wr_load[SEL_NODE_QUANTUM] && wr_port_hot[port] && wr_node_hot[node]) begin
+          end else if (port_load[SEL_NODE_QUANTUM] && wr_node_hot[node]) begin
             cfg_node_quantum[(port*NUM_NODES+node)*QUANTUM_W+:QUANTUM_W] <= wr_data[QUANTUM_W-1:0];
           end
         end
@@ -420,15 +425,11 @@ module bv_sched_csr (
 
       // queue registers
       for (queue = 0; queue < NUM_PRIOS; queue = queue + 1) begin : g_queue
-        wire queue_hit;
-
-        assign queue_hit = wr_port_hot[port] && wr_queue_hot[queue];
-
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cfg_queue_strict[port*NUM_PRIOS+queue] <= 1'b0;
             cfg_queue_node[(port*NUM_PRIOS+queue)*NODE_W+:NODE_W] <= {NODE_W{1'b0}};
-          end else if (wr_load[SEL_QUEUE_CFG] && queue_hit) begin
+          end else if (port_load[SEL_QUEUE_CFG] && wr_queue_hot[queue]) begin
             cfg_queue_strict[port*NUM_PRIOS+queue] <= wr_data[QUEUE_CFG_STRICT_BIT];
             cfg_queue_node[(port*NUM_PRIOS+queue)*NODE_W+:NODE_W] <=
                 wr_data[QUEUE_CFG_NODE_LSB+:NODE_W];
@@ -438,7 +439,7 @@ module bv_sched_csr (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cfg_queue_quantum[(port*NUM_PRIOS+queue)*QUANTUM_W+:QUANTUM_W] <= QUANTUM_RESET;
-          end else if (wr_load[SEL_QUEUE_QUANTUM] && queue_hit) begin
+          end else if (port_load[SEL_QUEUE_QUANTUM] && wr_queue_hot[queue]) begin
             cfg_queue_quantum[(port*NUM_PRIOS+queue)*QUANTUM_W+:QUANTUM_W] <=
                 wr_data[QUANTUM_W-1:0];
           end
@@ -447,7 +448,7 @@ module bv_sched_csr (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cfg_shape_en[port*NUM_PRIOS+queue] <= 1'b0;
-          end else if (wr_load[SEL_QUEUE_SHAPE] && queue_hit) begin
+          end else if (port_load[SEL_QUEUE_SHAPE] && wr_queue_hot[queue]) begin
             cfg_shape_en[port*NUM_PRIOS+queue] <= wr_data[QUEUE_SHAPE_ENABLE_BIT];
           end
         end
@@ -455,7 +456,7 @@ module bv_sched_csr (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cfg_rate[(port*NUM_PRIOS+queue)*RATE_W+:RATE_W] <= {RATE_W{1'b0}};
-          end else if (wr_load[SEL_QUEUE_RATE] && queue_hit) begin
+          end else if (port_load[SEL_QUEUE_RATE] && wr_queue_hot[queue]) begin
             cfg_rate[(port*NUM_PRIOS+queue)*RATE_W+:RATE_W] <= wr_data[RATE_W-1:0];
           end
         end
@@ -463,14 +464,13 @@ module bv_sched_csr (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cfg_burst[(port*NUM_PRIOS+queue)*BURST_W+:BURST_W] <= {BURST_W{1'b0}};
-          end else if (wr_load[SEL_QUEUE_BURST] && queue_hit) begin
+          end else if (port_load[SEL_QUEUE_BURST] && wr_queue_hot[queue]) begin
             cfg_burst[(port*NUM_PRIOS+queue)*BURST_W+:BURST_W] <= wr_data[BURST_W-1:0];
           end
         end
 
         // pause clear
-        assign csr_pause_clear[port*NUM_PRIOS+queue] = wr_load[SEL_PAUSE_CLEAR]
-            && wr_port_hot[port] && wr_data[queue];
+        assign csr_pause_clear[port*NUM_PRIOS+queue] = port_load[SEL_PAUSE_CLEAR] && wr_data[queue];
       end
     end
   endgenerate
