@@ -24,6 +24,8 @@ module bv_sched_shaper #(
   localparam SUM_W = TOKEN_W + 1;
   localparam LEVEL_W = TOKEN_W - FRAC_W;
   localparam BYTES_W = BURST_W + 1;
+  // whole bytes of a sum, above the fraction
+  localparam HIGH_W = SUM_W - FRAC_W;
   localparam [TOKEN_W-1:0] TOKEN_FLOOR = {1'b1, {(TOKEN_W - 1) {1'b0}}};
 
   input clk;
@@ -37,9 +39,6 @@ module bv_sched_shaper #(
   input [NUM_PORTS*LEN_W-1:0] arb_charge_len;
   output [NUM_QUEUES-1:0] shaper_conform;
   output [NUM_QUEUES*TOKEN_W-1:0] shaper_tokens;
-
-  // whole bytes of a sum, above the fraction
-  localparam HIGH_W = SUM_W - FRAC_W;
 
   // charge terms of each port
   wire [NUM_QUEUES-1:0] queue_named;
