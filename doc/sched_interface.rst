@@ -513,9 +513,9 @@ Global registers
    * - ``0x0000``
      - ``ID``
      - RO
-     - ``0x42530001``
-     - ``[31:16]`` ``0x4253`` (``BS``), ``[15:8]`` major release 0, ``[7:0]``
-       minor release 1
+     - ``0x42530100``
+     - ``[31:16]`` ``0x4253`` (``BS``), ``[15:8]`` major release 1, ``[7:0]``
+       minor release 0
    * - ``0x0004``
      - ``BUILD``
      - RO

@@ -62,7 +62,7 @@ def queue_cfg(strict=0, node=0):
 def test_reset_values_and_build():
     bench = Bench()
     # BUILD = ports | prios << 4 | CNT_W << 8 | (NUM_CELLS / 256) << 16
-    assert bench.read(REG_ID) == (0x42530001, False)
+    assert bench.read(REG_ID) == (0x42530100, False)
     assert bench.read(REG_BUILD) == (0x00400F84, False)
     assert Bench(1, 4, 4096).read(REG_BUILD) == (0x00100D41, False)
     assert Bench(8, 8, 65536).read(REG_BUILD) == (0x01001188, False)
@@ -130,7 +130,7 @@ def test_access_errors():
     ):
         assert bench.write(address, 0x5) is True
     assert bench.read(queue_addr(1, 3, QUEUE_COUNT)) == (0, False)
-    assert bench.read(REG_ID) == (0x42530001, False)
+    assert bench.read(REG_ID) == (0x42530100, False)
 
     # quantum range 16383 to 1048575, checked on the merged 32-bit value
     address = queue_addr(1, 2, QUEUE_QUANTUM)

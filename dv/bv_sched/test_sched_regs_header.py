@@ -39,7 +39,7 @@ SPEC_ADDRESSES = {
 
 # reset values and field positions from the same tables
 SPEC_FIELDS = {
-    "BV_SCHED_ID_VALUE": 0x42530001,
+    "BV_SCHED_ID_VALUE": 0x42530100,
     "BV_SCHED_QUANTUM_RESET": 16384,
     "BV_SCHED_QUANTUM_MIN": 16383,
     "BV_SCHED_INCR_RESET": 0x9600,

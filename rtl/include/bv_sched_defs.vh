@@ -75,7 +75,7 @@ localparam [APB_ADDR_W-1:0] QUEUE_TOKENS_FRAC = 16'h20;
 localparam [APB_ADDR_W-1:0] QUEUE_PAUSE = 16'h24;
 
 // register fields
-localparam [31:0] ID_VALUE = 32'h4253_0001;
+localparam [31:0] ID_VALUE = 32'h4253_0100;
 localparam PORT_CTRL_ENABLE_BIT = 0;
 localparam NODE_CFG_STRICT_BIT = 0;
 localparam QUEUE_CFG_STRICT_BIT = 0;
