@@ -38,6 +38,11 @@ ifeq ($(DESIGN_NAME),bv_acct)
   # the routed parasitics left one of them at -4.1 ps of BC hold
   export HOLD_SLACK_MARGIN = 40
 endif
+ifeq ($(DESIGN_NAME),bv_sched_arb)
+  # the deficit outputs come straight from flops, and at a 20 ps margin the
+  # routed parasitics left one of them at -8.8 ps of BC hold
+  export HOLD_SLACK_MARGIN = 40
+endif
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export NUM_CORES := $(shell nproc)
