@@ -38,9 +38,10 @@ ifeq ($(DESIGN_NAME),bv_acct)
   # the routed parasitics left one of them at -4.1 ps of BC hold
   export HOLD_SLACK_MARGIN = 40
 endif
-ifeq ($(DESIGN_NAME),bv_sched_arb)
-  # the deficit outputs come straight from flops, and at a 20 ps margin the
-  # routed parasitics left one of them at -8.8 ps of BC hold
+ifneq ($(filter $(DESIGN_NAME),bv_sched_arb bv_sched_top),)
+  # outputs straight from flops (the deficits of bv_sched_arb, prdata of
+  # bv_sched_top), and at a 20 ps margin the routed parasitics left them at
+  # -8.8 ps and -10.5 ps of BC hold
   export HOLD_SLACK_MARGIN = 40
 endif
 export MACRO_PLACE_HALO = 2 2
