@@ -439,4 +439,17 @@ bv_sched has 30 rows of its own in the mutant table, ``dv/mutants/mutants.tsv``,
 drawn by ``scripts/mutants.py draw --block sched`` across its units and run
 by ``make mutants`` with the engine's rows. Four rows of the first draw did not
 build and left the table with their reasons, and a second draw added four.
-Every standing row is killed by the test named in its row.
+When the shaper formed its charge once per port and the refill sum of a
+deficit lost its limits, the lines of two rows (``m077`` and ``m084``) were
+gone, so those rows left the table and a third draw added two (``m087`` in
+the register block, ``m088`` in the arbiter). Every standing row is killed by
+the test named in its row.
+
+Formal proofs
+-------------
+
+The properties of the scheduler's plan are proven with SymbiYosys at 2 ports,
+4 queues and narrow counts, as described in bv_sched formal verification, and
+``make formal`` runs them with the engine's proofs. Each property also has a
+concurrent twin in ``dv/bv_sched/sva``, so it is checked in every scheduler
+test on the shipped builds.
