@@ -232,14 +232,12 @@ cells by unit come from the same second run with the units kept, here
 ``u_csr``, ``u_backlog``, ``u_shaper``, ``u_pause`` and each
 ``g_port[p].u_arb``.
 
-One run on the RTL of commit d081de3, with the flow limited to two cores, took
-21 minutes. The flat netlist had a worst setup slack of +610.6 ps at WC, the
-same with the paths from the reset synchronizer included, and 6,641 registers
-on ``clk_core``. The worst path runs from ``rpt_len`` (an input timed 1,050 ps
-after the clock edge) through the deficit charge of a queue of an arbiter to
-its flop. The RTL of bv_sched has changed since in comments and named widths
-only, and each changed module was proven equivalent to that version with
-Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``).
+One run on the final RTL (commit ef79e4e), with the flow limited to two cores
+beside two layouts and a CI run, took about 30 minutes. The flat netlist had a
+worst setup slack of +522.0 ps at WC, the same with the paths from the reset
+synchronizer included, and 6,641 registers on ``clk_core``. The worst path
+runs from ``rpt_len`` (an input timed 1,050 ps after the clock edge) through
+the deficit charge of a queue of an arbiter to its flop.
 
 .. list-table:: Cells by unit of bv_sched, default build (areas in square micrometres)
    :header-rows: 1
@@ -248,35 +246,40 @@ Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``).
      - Cells
      - Area
    * - ``u_csr``
-     - 20,695
-     - 2,672.1
+     - 20,601
+     - 2,635.0
    * - ``u_backlog``
-     - 5,494
-     - 680.2
+     - 5,474
+     - 678.9
    * - ``u_shaper``
-     - 39,513
-     - 4,419.5
+     - 35,661
+     - 4,082.0
    * - ``u_pause``
-     - 5,336
-     - 674.7
+     - 5,278
+     - 670.2
    * - ``g_port[p].u_arb``, each of four
-     - 9,781
-     - 1,136.5
+     - 9,576
+     - 1,120.8
    * - ``bv_sched_top`` own logic
      - 27
      - 3.7
    * - sum with the units kept
-     - 110,189
-     - 12,996.2
+     - 105,345
+     - 12,552.9
    * - flat netlist, as timed
-     - 92,968
-     - 11,570.0
+     - 86,595
+     - 10,900.6
 
-The shaper is the largest unit because every queue computes its refill,
-its charge and the burst compare in parallel in its own 39-bit adders. Only
-one queue of a port can be charged in a cycle, so the charge could be shared
-per port, at the cost of a longer path through the queue select. bv_sched is
-past the 40,000 cells of a whole-block layout and has no layout yet.
+The first synthesis, before the shaper formed its charge once per port, had
+92,968 cells, 39,513 of them in the shaper, and +610.6 ps. The shaper is still
+the largest unit. Each of its queues keeps its refill ``T + r`` in a 39-bit
+adder, its charged sum in a 23-bit adder after one carry-save row, and two
+compares of its tokens with its burst (one for the cap, one for the clock
+enable of a full bucket). The register block was resynthesized alone before
+and after its write selects were shared per port, and fell from 20,639 to
+20,113 cells. The default build is past the 40,000 cells of a whole-block
+layout, so bv_sched is laid out at its all-minimum build (see Place and route
+of bv_sched).
 
 Place and route
 ---------------
