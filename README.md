@@ -182,8 +182,9 @@ levels, with a token bucket per queue and a pause timer per priority.
 
 - One grant per port per cycle, picked in one cycle over two levels: the strict
   member of highest index, else DWRR among the eligible members, with byte
-  deficits at the node and the queue level, refills that lose no cycle and
-  saturating deficits.
+  deficits at the node and the queue level, refills that lose no cycle, and a
+  deficit floor that only configuration changes under outstanding grants can
+  reach.
 - Charges on reports in grant order, with up to 32 grants outstanding per port;
   a zero-length report keeps the outstanding list in step.
 - A token bucket per queue in wire bytes (the reported length plus a per-port
@@ -199,10 +200,13 @@ levels, with a token bucket per queue and a pause timer per priority.
   `scripts/gen_regs_h.py`.
 - The same build parameters as the engine, with the same three shipped builds.
 
-The `ID` register reads `0x42530001`. The behaviour at the ports and registers
-is specified in `doc/sched_interface.rst`, the units in
-`doc/sched_microarchitecture.rst` and the documents beside it, and
-verification in `doc/sched_verification.rst`. Synthesis is in
+This is release 1.0 of bv_sched, and its `ID` register reads `0x42530100`.
+Every feature above is built, each target below has its measured figure and
+the make target that measured it, and the known issues that remain are listed
+after them. The behaviour at the ports and registers is specified in
+`doc/sched_interface.rst`, the units in `doc/sched_microarchitecture.rst` and
+the documents beside it, verification in `doc/sched_verification.rst` and
+`doc/sched_formal.rst`, and synthesis, layout and the gate-level run in
 `doc/signoff.rst`.
 
 ### Measured results
@@ -222,24 +226,38 @@ unless the row says otherwise.
 | pause | no pick of a paused priority from the cycle after the frame, a pause lasts its time within one tick, a zero-time frame resumes in the next cycle, a reset keeps a pause | 32, 8 and 64 timed pauses on the default, all-minimum and all-maximum builds, each ending within its tick; zero-time frames and `PAUSE_CLEAR` resume in the next cycle; after a reset in mid-pause every priority resumed exactly when its frame, clear or time said | `test_pause_timing` |
 | strict priority | an eligible strict queue or node never passed over | no violation in 24,968, 5,905 and 24,928 picks on the three builds | `test_strict_priority` |
 | model against the RTL | every grant and status read matching | about 20,000 cycles of random traffic on each of the three builds, every grant, `irq` and read matching | `test_random` |
-| mutants killed | 30 rows, at most 2 waived | 30 rows stand and all are killed by their tests, none waived; 4 rows of the first draw did not build | `make mutants` |
-| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +610.6 ps, 92,968 cells, 6,641 registers, on RTL equivalent to the final RTL | `make synth-sched` |
+| deficit and token bounds | a deficit never above 1,048,575 and held at -2,097,152, tokens never above 1,048,575 bytes and held at -2,097,152 bytes | every floor reached through the ports on the three builds (a queue made a DWRR member, a queue moved to another node and a node made a DWRR member, each with 32 grants of 16,383 bytes outstanding, and shaping switched on under outstanding grants), read back, held and recovered under traffic; a deficit and a bucket of exactly 1,048,575 bytes; the upper bounds proven (below) | `test_sched_bounds`, `make formal` |
+| line and branch coverage of bv_sched's RTL | 90% each, every cover point hit | COVERAGE | `make coverage` |
+| formal proofs, 2 ports and 4 queues | eligibility of every pick, counts, work conservation, strict order, pause, the outstanding list, deficit and token bounds | FORMAL | `make formal` |
+| mutants killed | 30 rows, at most 2 waived | 30 rows stand and all are killed by their tests, none waived; 4 rows of the first draw did not build, and 2 left when their lines were removed | `make mutants` |
+| setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +522.0 ps, 86,595 cells (35,661 in the shaper), 6,641 registers, on the final RTL | `make synth-sched` |
+| layout, all-minimum build whole and the arbiter at eight queues | routed, no DRC, no negative setup or hold slack at WC and BC | LAYOUT | `make pnr-sched` |
+| gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | on the final RTL, 14,041 cells: every control output known in every cycle from reset on, readies up at the third edge after release; 7,032 cycles of traffic with a reset under traffic, 3,004 grants, 2,974 reports, 39 PFC frames and 199 register accesses matching the model | `make gls-sched` |
 
 ### Known issues
 
-- No SymbiYosys proof of bv_sched is built yet. Its properties (picks only of
-  eligible queues, counts, strict order, pause, work conservation and the
-  outstanding list) run as bound SVA checkers in `make test` only.
-- `make coverage` does not count bv_sched, whose builds are not instrumented.
-- bv_sched has no layout and no gate-level run. It is 92,968 cells after
-  synthesis, past the 40,000 of a whole-block layout, and `make pnr` and
-  `make gls` cover the engine only.
-- The shaper is 39,513 of those cells, because every queue computes its charge
-  in adders of its own although only one queue of a port can be charged in a
-  cycle.
-- Deficit saturation cannot be reached through the ports within the
-  specification's rules. It is tested from deposited values at the lower
-  bounds, and the upper bound of a deficit is reached by no test.
+- The proofs hold at the formal size (2 ports, 4 queues, `NUM_CELLS` 15). The
+  eight-queue pick and the shipped builds are checked by the concurrent twins
+  of the properties in simulation only.
+- The proofs show that no pause timer is cleared without a `PAUSE_CLEAR`
+  write, but not that every completed write clears, and not that a frame
+  offered while `rxpfc_ready` is low leaves the timers alone. Tests check
+  both (`test_pause_timing`, `test_random`).
+- The arbiter's proofs assume that its locked configuration changes only
+  while `cfg_enable` is low, and allow a change at the edge that raises it,
+  which the register block never makes. The shaper's floor property is
+  checked only at edges that charge the queue.
+- The gate-level run is functional (zero-delay cell models, the netlist
+  before placement), on one seed of the one-port build.
+- `bv_sched_deficit` takes no parameter, so its coverage points are shared by
+  the default and all-maximum builds, and a point hit on one counts for both
+  in the merged figure. The per-build figures are reported apart.
+- The shaper is still the largest unit (35,661 of 86,595 cells). Each queue
+  keeps a 39-bit refill adder, its charged sum and two compares of its
+  tokens with its burst, one of them only for the clock enable of a full
+  bucket.
+- The 64-cycle report rule of the buffer is asserted by `test_sched_bounds`
+  only. The other tests keep their report delays within it by construction.
 
 ## Running
 
@@ -250,11 +268,11 @@ the Python packages and runs the CI targets.
 
 | Command | What it does | In CI |
 |---|---|---|
-| `make test` | unit and top-level tests of both blocks (pytest, cocotb on Verilator, bound SVA checkers on), collecting the engine's coverage; this is the test command | yes |
+| `make test` | unit and top-level tests of both blocks (pytest, cocotb on Verilator, bound SVA checkers on), collecting the coverage of both; this is the test command | yes |
 | `make lint` | Verilator `-Wall` and slang on the three shipped builds of each block | yes |
 | `make elab` | Yosys elaboration of the three builds of each block, failing on latches outside the clock gate, loops, undriven and multiply driven nets | yes |
-| `make coverage` | merges the engine's coverage from `make test` and checks lines, branches and cover points | yes |
-| `make formal` | SymbiYosys proofs of the engine at 2 ports, 2 priorities and 6-bit counters | yes |
+| `make coverage` | merges the coverage of each block from `make test` and checks lines, branches and cover points, one report a block | yes |
+| `make formal` | SymbiYosys proofs of the engine at 2 ports, 2 priorities and 6-bit counters, and of bv_sched at 2 ports, 4 queues and 4-bit counts | yes |
 | `make mutants` | runs the table of deliberate test bugs in `dv/mutants/mutants.tsv`, 30 standing rows for each block | yes |
 | `make power` | enabled-flop fraction at 10% load with the CG_FORCE comparison (also inside `make test`) | no |
 | `make synth` | OpenROAD flow synthesis of the engine's default build, OpenSTA at the slow corner, cells per unit | no |
@@ -262,6 +280,8 @@ the Python packages and runs the CI targets.
 | `make synth-sched` | the same for the default build of bv_sched | no |
 | `make pnr` | the engine's all-minimum build laid out unit by unit (`pnr-lanes`, `pnr-adm`, `pnr-acct`, `pnr-csr`, `pnr-pfc`, `pnr-ecn`, `pnr-stat`, `pnr-pwr`) | no |
 | `make gls` | the engine's synthesized all-minimum netlist in Icarus, from X and with top-level traffic | no |
+| `make pnr-sched` | bv_sched's all-minimum build laid out whole (`pnr-sched-min`) and its arbiter alone at eight queues (`pnr-sched-arb`) | no |
+| `make gls-sched` | the same gate-level run for bv_sched's all-minimum build | no |
 
 The whole `.ci/run` was run once on a fresh clone with an empty HOME, pinned
 to two cores (`taskset -c 2,3`, the other cores busy with a layout), and passed
