@@ -179,24 +179,19 @@ its task in the induction step within 6 s.
 Simulation twin
 ~~~~~~~~~~~~~~~
 
-``dv/bv_sched/sva/bv_sched_arb_props.sv`` is bound into every bv_sched_arb and
-states each property above as a concurrent assertion, at any ``NUM_PRIOS``. It
+``bv_sched_arb_checker``, bound into every bv_sched_arb, states each property
+above as a concurrent assertion (labels ``p_``), at any ``NUM_PRIOS``. It
 keeps its own pointers and a shadow list of 32 entries, so it checks the charge
 of every report against the oldest outstanding grant directly and needs no
 tracked grant. The pointer and list-storage helpers are left out, because they
 only exclude states that a simulation never enters. The floor is checked on the
 next-deficit outputs of ``bv_sched_deficit``: a DWRR member whose sum falls
 below -2\ :sup:`21` must be updated to exactly -2\ :sup:`21`. The rest of the
-update rule is checked by ``bv_sched_arb_checker``.
+update rule is checked by the ``a_`` properties of the same checker.
 
-The twin runs in every top-level scheduler test. The unit testbench of the
-arbiter lists its own sources and does not include it. That bench writes
-deficits up to 2\ :sup:`21` - 1 into the flops, above the reachable 1,048,575,
-and a run of its ``NUM_PRIOS`` = 4 case with the twin added stopped on the
-upper bound at the first such write. With the upper bound taken out of a copy
-of the twin, both of its cases passed with every other property, under its
-quanta below 16,383 and its configuration changes on an enabled port. Neither
-run is part of ``make test``.
+The twin runs in every top-level scheduler test and in the unit testbench of
+the arbiter, which compiles the same checker. That bench deposits deficits of
+at most 1,048,575, and both of its cases pass with the twin.
 
 Limits
 ~~~~~~
@@ -379,9 +374,10 @@ boolector in place of bitwuzla it took about the same time or longer.
 Concurrent twins
 ~~~~~~~~~~~~~~~~
 
-Each property is restated as concurrent SVA in a bound checker of
-``dv/bv_sched/sva``, so it runs in every scheduler test. Each twin waits for
-the first reset, as the other checkers there do.
+Each property is restated as concurrent SVA in the bound checker of its unit
+in ``dv/bv_sched/sva``, beside the checker's own properties, so it runs in
+every scheduler test. Each twin waits for the first reset, as the other
+properties there do.
 
 .. list-table::
    :header-rows: 1
@@ -390,20 +386,20 @@ the first reset, as the other checkers there do.
      - Checker, bound in
      - Twins
    * - ``bv_sched_backlog``
-     - ``bv_sched_backlog_props``, bv_sched_backlog
+     - ``bv_sched_backlog_checker``, bv_sched_backlog
      - ``a_count_above_zero``, ``a_count_within_cells``,
        ``a_count_accepted``, ``a_count_nonempty``, ``a_range_error``,
        ``a_overflow_error``, and for the assumed pick rule
        ``a_pick_nonempty``
    * - ``bv_sched_shaper``
-     - ``bv_sched_shaper_props``, bv_sched_shaper
+     - ``bv_sched_shaper_checker``, bv_sched_shaper
      - ``a_tokens_burst_max``, ``a_tokens_charge_no_lift``,
        ``a_tokens_floor``, ``a_conform``
    * - ``bv_sched_pause``
-     - ``bv_sched_pause_props``, bv_sched_pause
+     - ``bv_sched_pause_checker``, bv_sched_pause
      - ``a_paused_while_timer``, ``a_timer_expected``
    * - ``bv_sched_top``
-     - ``bv_sched_top_props``, bv_sched_top
+     - ``bv_sched_top_checker``, bv_sched_top
      - ``a_pick_range``, ``a_pick_count``, ``a_pick_unpaused``,
        ``a_pick_conform``, ``a_pick_enabled``, ``a_frame_loads``,
        ``a_pause_clear_write``, ``a_nonempty_count``, ``a_paused_timer``

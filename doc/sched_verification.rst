@@ -123,6 +123,10 @@ in simulation.
      - the outstanding list of each arbiter never written while full or read
        while empty, and its head held until read
 
+The arbiter, backlog, shaper, pause and top checkers also hold the concurrent
+twins of their unit's formal properties, which bv_sched formal verification
+lists.
+
 Tests
 -----
 

@@ -28,14 +28,18 @@ module bv_sched_arb_checker (
     arb_queue_update,
     arb_queue_deficit_next,
     arb_node_update,
-    arb_node_deficit_next
+    arb_node_deficit_next,
+    list_head_valid,
+    list_store_count
 );
 
   parameter NUM_PRIOS = 8;
 
   `include "bv_sched_defs.vh"
 
+  localparam STORE_COUNT_W = $clog2(OUT_DEPTH);
   localparam integer DEFICIT_LOW = -(1 << (DEFICIT_W - 1));
+  localparam integer QUANTUM_TOP = (1 << QUANTUM_W) - 1;
 
   input clk;
   input rst_n;
@@ -67,6 +71,8 @@ module bv_sched_arb_checker (
   input [NUM_PRIOS*DEFICIT_W-1:0] arb_queue_deficit_next;
   input [NUM_NODES-1:0] arb_node_update;
   input [NUM_NODES*DEFICIT_W-1:0] arb_node_deficit_next;
+  input list_head_valid;
+  input [STORE_COUNT_W-1:0] list_store_count;
 
   // nothing is checked before the first reset because flops start random in simulation
   reg reset_seen;
@@ -309,6 +315,287 @@ module bv_sched_arb_checker (
   assert property (@(posedge clk) disable iff (!checking) (arb_node_update & node_idle) == '0)
   else $error("bv_sched_arb: idle node deficit enabled, %b", arb_node_update & node_idle);
 
+  // twins of the formal proof
+  // level rule of the specification
+  function automatic integer highest(logic [7:0] set, integer size);
+    integer top;
+    top = 0;
+    for (int i = 0; i < size; i++) begin
+      if (set[i]) top = i;
+    end
+    return top;
+  endfunction
+
+  function automatic integer first_after(logic [7:0] set, integer ptr, integer size);
+    for (int k = 1; k <= size; k++) begin
+      if (set[(ptr+k)%size]) return (ptr + k) % size;
+    end
+    return ptr;
+  endfunction
+
+  function automatic integer level_pick(logic [7:0] eligible, logic [7:0] strict,
+                                        logic [7:0] positive, logic [7:0] boost, integer ptr,
+                                        integer size);
+    logic [7:0] dwrr;
+    dwrr = eligible & ~strict;
+    if (|(eligible & strict)) return highest(eligible & strict, size);
+    if (|(dwrr & positive)) return first_after(dwrr & positive, ptr, size);
+    if (|(dwrr & boost)) return first_after(dwrr & boost, ptr, size);
+    return first_after(dwrr, ptr, size);
+  endfunction
+
+  // members and masks
+  integer queue_node[NUM_PRIOS];
+  logic [7:0] eligible_queues;
+  logic [7:0] queue_positive;
+  logic [7:0] queue_boost;
+  logic [7:0] queue_strict;
+  logic [7:0] eligible_nodes;
+  logic [7:0] node_positive;
+  logic [7:0] node_boost;
+  logic [7:0] node_strict;
+
+  always_comb begin
+    eligible_queues = '0;
+    queue_positive = '0;
+    queue_boost = '0;
+    queue_strict = '0;
+    eligible_nodes = '0;
+    node_positive = '0;
+    node_boost = '0;
+    node_strict = '0;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_node[q] = integer'(cfg_queue_node[q*NODE_W+:NODE_W]);
+      eligible_queues[q] = backlog_nonempty[q] && !pause_paused[q] && shaper_conform[q];
+      queue_positive[q] = queue_deficit[q] > 0;
+      queue_boost[q] = queue_deficit[q] + queue_quantum[q] > 0;
+      queue_strict[q] = cfg_queue_strict[q];
+      if (eligible_queues[q]) eligible_nodes[queue_node[q]] = 1'b1;
+    end
+    for (int n = 0; n < NUM_NODES; n++) begin
+      node_positive[n] = node_deficit[n] > 0;
+      node_boost[n] = node_deficit[n] + node_quantum[n] > 0;
+      node_strict[n] = cfg_node_strict[n];
+    end
+  end
+
+  // pick of the specification, with its own pointers
+  integer node_ptr;
+  integer queue_ptr[NUM_NODES];
+  logic pick_possible;
+  integer spec_node;
+  logic node_dwrr;
+  logic spec_node_refill;
+  logic [7:0] spec_members;
+  integer spec_queue;
+  logic queue_dwrr;
+  logic spec_queue_refill;
+  integer pick_node;
+  logic [7:0] picked_members;
+
+  always_comb begin
+    pick_possible = cfg_enable && (!arb_grant_valid || grant_ready) &&
+        (arb_outstanding < OUT_DEPTH) && (|eligible_queues);
+    spec_node =
+        level_pick(eligible_nodes, node_strict, node_positive, node_boost, node_ptr, NUM_NODES);
+    node_dwrr = !(|(eligible_nodes & node_strict));
+    spec_node_refill = node_dwrr && !(|(eligible_nodes & node_positive));
+
+    spec_members = '0;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      spec_members[q] = eligible_queues[q] && (queue_node[q] == spec_node);
+    end
+    spec_queue = level_pick(spec_members, queue_strict, queue_positive, queue_boost,
+                            queue_ptr[spec_node], NUM_PRIOS);
+    queue_dwrr = !(|(spec_members & queue_strict));
+    spec_queue_refill = queue_dwrr && !(|(spec_members & queue_positive));
+
+    pick_node = (pick_index < NUM_PRIOS) ? queue_node[pick_index] : 0;
+    picked_members = '0;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      picked_members[q] = eligible_queues[q] && (queue_node[q] == pick_node);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_ptr <= NUM_NODES - 1;
+      for (int n = 0; n < NUM_NODES; n++) queue_ptr[n] <= NUM_PRIOS - 1;
+    end else if (arb_pick_valid) begin
+      if (node_dwrr) node_ptr <= spec_node;
+      if (queue_dwrr) queue_ptr[spec_node] <= spec_queue;
+    end
+  end
+
+  // outstanding grants of the specification, oldest first
+  logic [QUEUE_W-1:0] list_queue[OUT_DEPTH];
+  integer list_count;
+  logic list_pop;
+
+  assign list_pop = rpt_valid && (list_count != 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_count <= 0;
+    end else begin
+      if (list_pop) begin
+        for (int i = 0; i < OUT_DEPTH - 1; i++) list_queue[i] <= list_queue[i+1];
+      end
+      if (arb_pick_valid && list_count - list_pop < OUT_DEPTH) begin
+        list_queue[list_count-list_pop] <= arb_pick_queue;
+      end
+      list_count <= list_count - integer'(list_pop) + integer'(arb_pick_valid);
+    end
+  end
+
+  // floor of the update rule
+  logic [NUM_PRIOS-1:0] queue_floor_ok;
+  logic [NUM_NODES-1:0] node_floor_ok;
+
+  always_comb begin
+    integer sum;
+    integer charge_index;
+    integer charge_node;
+    charge_index = integer'(arb_charge_queue);
+    charge_node  = (charge_index < NUM_PRIOS) ? queue_node[charge_index] : -1;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      sum = queue_deficit[q];
+      if (arb_pick_valid && spec_queue_refill && spec_members[q]) sum += queue_quantum[q];
+      if (arb_charge_valid && arb_charge_queue == QUEUE_W'(q)) sum -= integer'(rpt_len);
+      queue_floor_ok[q] = cfg_queue_strict[q] || sum >= DEFICIT_LOW || (arb_queue_update[q] &&
+          integer'($signed(arb_queue_deficit_next[q*DEFICIT_W+:DEFICIT_W])) == DEFICIT_LOW);
+    end
+    for (int n = 0; n < NUM_NODES; n++) begin
+      sum = node_deficit[n];
+      if (arb_pick_valid && spec_node_refill && eligible_nodes[n]) sum += node_quantum[n];
+      if (arb_charge_valid && charge_node == n) sum -= integer'(rpt_len);
+      node_floor_ok[n] = cfg_node_strict[n] || sum >= DEFICIT_LOW || (arb_node_update[n] &&
+          integer'($signed(arb_node_deficit_next[n*DEFICIT_W+:DEFICIT_W])) == DEFICIT_LOW);
+    end
+  end
+
+  logic deficits_in_range;
+
+  always_comb begin
+    deficits_in_range = 1'b1;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (queue_deficit[q] > QUANTUM_TOP) deficits_in_range = 1'b0;
+    end
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (node_deficit[n] > QUANTUM_TOP) deficits_in_range = 1'b0;
+    end
+  end
+
+  // eligible pick of an enabled port, in the node picked first
+  p_pick_enabled :
+  assert property (@(posedge clk) disable iff (!checking)
+      arb_pick_valid |-> cfg_enable && (!arb_grant_valid || grant_ready))
+  else $error("bv_sched_arb: pick while disabled or with the grant held");
+
+  p_pick_eligible :
+  assert property (@(posedge clk) disable iff (!checking)
+      arb_pick_valid |-> pick_index < NUM_PRIOS && eligible_queues[pick_index])
+  else $error("bv_sched_arb: pick of queue %0d, which is not eligible", arb_pick_queue);
+
+  p_pick_node :
+  assert property (@(posedge clk) disable iff (!checking) arb_pick_valid |-> pick_node == spec_node)
+  else
+    $error("bv_sched_arb: queue %0d is not in node %0d, the node pick", arb_pick_queue, spec_node);
+
+  // work conservation
+  p_work_conserving :
+  assert property (@(posedge clk) disable iff (!checking) pick_possible |-> arb_pick_valid)
+  else $error("bv_sched_arb: no pick although the port can pick");
+
+  // strict order
+  p_node_strict_order :
+  assert property (@(posedge clk) disable iff (!checking)
+      arb_pick_valid && (|(eligible_nodes & node_strict)) |->
+      pick_node == highest(
+      eligible_nodes & node_strict, NUM_NODES
+  ))
+  else $error("bv_sched_arb: node %0d picked over a higher strict node", pick_node);
+
+  p_queue_strict_order :
+  assert property (@(posedge clk) disable iff (!checking)
+      arb_pick_valid && (|(picked_members & queue_strict)) |->
+      pick_index == highest(
+      picked_members & queue_strict, NUM_PRIOS
+  ))
+  else $error("bv_sched_arb: queue %0d picked over a higher strict queue", arb_pick_queue);
+
+  // refill picks
+  p_node_refill_boost :
+  assert property (@(posedge clk) disable iff (!checking)
+      arb_pick_valid && spec_node_refill && (|(eligible_nodes & ~node_strict & node_boost)) |->
+      node_boost[pick_node])
+  else $error("bv_sched_arb: refill picked node %0d, which stays at or below zero", pick_node);
+
+  p_queue_refill_boost :
+  assert property (@(posedge clk) disable iff (!checking)
+      arb_pick_valid && !(|(picked_members & queue_strict)) && !(|(picked_members & queue_positive)) &&
+      (|(picked_members & ~queue_strict & queue_boost)) |-> queue_boost[pick_index])
+  else
+    $error("bv_sched_arb: refill picked queue %0d, which stays at or below zero", arb_pick_queue);
+
+  // the whole pick, pointers included
+  p_pick_rule :
+  assert property (@(posedge clk) disable iff (!checking) arb_pick_valid |-> pick_index == spec_queue)
+  else
+    $error(
+        "bv_sched_arb: pick of queue %0d where the level rule gives %0d", arb_pick_queue, spec_queue
+    );
+
+  // outstanding list
+  p_list_bound :
+  assert property (@(posedge clk) disable iff (!checking)
+      list_count <= OUT_DEPTH && !(arb_pick_valid && list_count == OUT_DEPTH))
+  else $error("bv_sched_arb: pick into a full outstanding list");
+
+  p_list_count :
+  assert property (@(posedge clk) disable iff (!checking)
+      integer'(arb_outstanding) == list_count &&
+      integer'(list_store_count) + integer'(list_head_valid) == list_count)
+  else
+    $error(
+        "bv_sched_arb: %0d grants outstanding, count %0d, list %0d + %0d",
+        list_count,
+        arb_outstanding,
+        list_head_valid,
+        list_store_count
+    );
+
+  p_report_outcome :
+  assert property (@(posedge clk) disable iff (!checking)
+      (arb_err_rpt_empty == (rpt_valid && list_count == 0)) &&
+      (arb_err_rpt_zero == (list_pop && rpt_len == 0)) &&
+      (arb_charge_valid == (list_pop && rpt_len != 0)))
+  else $error("bv_sched_arb: report outcome wrong with %0d grants outstanding", list_count);
+
+  p_charge_oldest :
+  assert property (@(posedge clk) disable iff (!checking)
+      arb_charge_valid |-> arb_charge_queue == list_queue[0])
+  else
+    $error(
+        "bv_sched_arb: charge of queue %0d, the oldest grant is of queue %0d",
+        arb_charge_queue,
+        list_queue[0]
+    );
+
+  // deficit bounds
+  p_deficit_top :
+  assert property (@(posedge clk) disable iff (!checking) deficits_in_range)
+  else $error("bv_sched_arb: a deficit above 1,048,575");
+
+  p_deficit_floor :
+  assert property (@(posedge clk) disable iff (!checking) (&queue_floor_ok) && (&node_floor_ok))
+  else
+    $error(
+        "bv_sched_arb: deficit not held at the floor, queues %b nodes %b",
+        queue_floor_ok,
+        node_floor_ok
+    );
+
 endmodule
 
 bind bv_sched_arb bv_sched_arb_checker #(
@@ -343,5 +630,7 @@ bind bv_sched_arb bv_sched_arb_checker #(
     .arb_queue_update(arb_queue_update),
     .arb_queue_deficit_next(arb_queue_deficit_next),
     .arb_node_update(arb_node_update),
-    .arb_node_deficit_next(arb_node_deficit_next)
+    .arb_node_deficit_next(arb_node_deficit_next),
+    .list_head_valid(u_list.head_valid),
+    .list_store_count(u_list.store_count)
 );

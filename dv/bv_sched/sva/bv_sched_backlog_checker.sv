@@ -54,6 +54,7 @@ module bv_sched_backlog_checker (
 
   // range errors
   wire [NUM_LANES-1:0] lane_range;
+  wire [NUM_LANES-1:0] lane_in_range;
 
   genvar lane;
   generate
@@ -61,6 +62,9 @@ module bv_sched_backlog_checker (
       assign lane_range[lane] = enq_valid[lane] &&
           (({{(32 - PORT_W) {1'b0}}, enq_port[lane*PORT_W+:PORT_W]} >= PORTS_WORD) ||
            ({{(32 - QUEUE_W) {1'b0}}, enq_queue[lane*QUEUE_W+:QUEUE_W]} >= PRIOS_WORD));
+      assign lane_in_range[lane] =
+          ({{(32 - PORT_W) {1'b0}}, enq_port[lane*PORT_W+:PORT_W]} < PORTS_WORD) &&
+          ({{(32 - QUEUE_W) {1'b0}}, enq_queue[lane*QUEUE_W+:QUEUE_W]} < PRIOS_WORD);
     end
   endgenerate
 
@@ -68,8 +72,23 @@ module bv_sched_backlog_checker (
   assert property (@(posedge clk) disable iff (!checking) backlog_err_range == |lane_range)
   else $error("bv_sched_backlog: range error %0b, lanes %b", backlog_err_range, lane_range);
 
+  // picks name a queue with packets, which the formal proof of the backlog assumes
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      wire [QUEUE_W-1:0] pick_queue = arb_pick_queue[port*QUEUE_W+:QUEUE_W];
+
+      a_pick_nonempty :
+      assert property (@(posedge clk) disable iff (!checking)
+          arb_pick_valid[port] |-> ({{(32 - QUEUE_W) {1'b0}}, pick_queue} < PRIOS_WORD) &&
+          backlog_nonempty[port*NUM_PRIOS+integer'(pick_queue)])
+      else $error("bv_sched_backlog: port %0d picked queue %0d without packets", port, pick_queue);
+    end
+  endgenerate
+
   // counts, each against the value expected from the one before
   wire [NUM_QUEUES-1:0] queue_overflow;
+  wire [NUM_QUEUES-1:0] queue_refused;
 
   genvar queue;
   generate
@@ -130,6 +149,53 @@ module bv_sched_backlog_checker (
       assert property (@(posedge clk) disable iff (!checking)
           backlog_nonempty[queue] == (count != 0))
       else $error("bv_sched_backlog: queue %0d nonempty does not follow the count", queue);
+
+      // accepted notices less picks, kept apart from the design
+      reg [WIDE_W-1:0] expected;
+
+      wire notice0 = enq_valid[0] && lane_in_range[0] && (enq_port[0+:PORT_W] == PORT_ID) &&
+          (enq_queue[0+:QUEUE_W] == PRIO_ID);
+      wire notice1 = enq_valid[1] && lane_in_range[1] &&
+          (enq_port[PORT_W+:PORT_W] == PORT_ID) && (enq_queue[QUEUE_W+:QUEUE_W] == PRIO_ID);
+
+      // lane 0 first, each lane against NUM_CELLS, then the pick
+      wire accept0 = notice0 && (expected < CELLS_WIDE);
+      wire [WIDE_W-1:0] accepted_lane0 = expected + {{(WIDE_W - 1) {1'b0}}, accept0};
+      wire accept1 = notice1 && (accepted_lane0 < CELLS_WIDE);
+      wire [WIDE_W-1:0] accepted_lane1 = accepted_lane0 + {{(WIDE_W - 1) {1'b0}}, accept1};
+
+      assign queue_refused[queue] = (notice0 && !accept0) || (notice1 && !accept1);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          expected <= {WIDE_W{1'b0}};
+        end else begin
+          expected <= accepted_lane1 - {{(WIDE_W - 1) {1'b0}}, pick};
+        end
+      end
+
+      a_count_above_zero :
+      assert property (@(posedge clk) disable iff (!checking) !expected[WIDE_W-1])
+      else $error("bv_sched_backlog: queue %0d picked more often than it was filled", queue);
+
+      a_count_within_cells :
+      assert property (@(posedge clk) disable iff (!checking) expected <= CELLS_WIDE)
+      else $error("bv_sched_backlog: queue %0d accepted past NUM_CELLS", queue);
+
+      a_count_accepted :
+      assert property (@(posedge clk) disable iff (!checking) {2'b00, count} == expected)
+      else
+        $error(
+            "bv_sched_backlog: queue %0d count %0d, accepted less picked %0d",
+            queue,
+            count,
+            expected
+        );
+
+      a_count_nonempty :
+      assert property (@(posedge clk) disable iff (!checking)
+          backlog_nonempty[queue] == (count != {CNT_W{1'b0}}))
+      else $error("bv_sched_backlog: queue %0d nonempty flag off its count %0d", queue, count);
     end
   endgenerate
 
@@ -139,6 +205,16 @@ module bv_sched_backlog_checker (
     $error(
         "bv_sched_backlog: overflow error %0b, expected %0b", backlog_err_overflow, |queue_overflow
     );
+
+  // error outputs against the accepted notices
+  a_range_error :
+  assert property (@(posedge clk) disable iff (!checking)
+      backlog_err_range == |(enq_valid & ~lane_in_range))
+  else $error("bv_sched_backlog: range error %0b off the notices", backlog_err_range);
+
+  a_overflow_error :
+  assert property (@(posedge clk) disable iff (!checking) backlog_err_overflow == |queue_refused)
+  else $error("bv_sched_backlog: overflow error %0b off the refused notices", backlog_err_overflow);
 
 endmodule
 

@@ -8,6 +8,7 @@ module bv_sched_shaper_checker (
     arb_charge_valid,
     arb_charge_queue,
     arb_charge_len,
+    shaper_conform,
     shaper_tokens
 );
 
@@ -20,6 +21,10 @@ module bv_sched_shaper_checker (
   // three bits above the tokens, so the model never wraps
   localparam MODEL_W = TOKEN_W + 3;
   localparam [MODEL_W-1:0] MODEL_FLOOR = {{(MODEL_W - TOKEN_W + 1) {1'b1}}, {(TOKEN_W - 1) {1'b0}}};
+  // two bits above the tokens for the bounds, so no sum of the checker wraps
+  localparam WIDE_W = TOKEN_W + 2;
+  localparam signed [WIDE_W-1:0] TOKEN_FLOOR = -(40'sd1 <<< (TOKEN_W - 1));
+  localparam signed [WIDE_W-1:0] BURST_MAX = ((40'sd1 <<< BURST_W) - 40'sd1) <<< FRAC_W;
 
   input clk;
   input rst_n;
@@ -30,6 +35,7 @@ module bv_sched_shaper_checker (
   input [NUM_PORTS-1:0] arb_charge_valid;
   input [NUM_PORTS*QUEUE_W-1:0] arb_charge_queue;
   input [NUM_PORTS*LEN_W-1:0] arb_charge_len;
+  input [NUM_QUEUES-1:0] shaper_conform;
   input [NUM_QUEUES*TOKEN_W-1:0] shaper_tokens;
 
   // nothing is checked before the first reset, because flops start random in simulation
@@ -132,6 +138,79 @@ module bv_sched_shaper_checker (
     end
   endgenerate
 
+  // bounds of the formal proof
+  generate
+    for (i = 0; i < NUM_QUEUES; i = i + 1) begin : g_bound
+      localparam PORT = i / NUM_PRIOS;
+      localparam [31:0] PRIO_WORD = i % NUM_PRIOS;
+      localparam [QUEUE_W-1:0] PRIO_ID = PRIO_WORD[QUEUE_W-1:0];
+
+      wire [TOKEN_W-1:0] flop = shaper_tokens[i*TOKEN_W+:TOKEN_W];
+      wire signed [WIDE_W-1:0] tokens = $signed({{(WIDE_W - TOKEN_W) {flop[TOKEN_W-1]}}, flop});
+      wire signed [WIDE_W-1:0] rate = $signed(
+          {{(WIDE_W - RATE_W) {1'b0}}, cfg_rate[i*RATE_W+:RATE_W]}
+      );
+
+      // a report of non-zero length for this queue, with the overhead of its port
+      wire charged = arb_charge_valid[PORT] && (arb_charge_queue[PORT*QUEUE_W+:QUEUE_W] == PRIO_ID);
+      wire [LEN_W:0] cost_bytes = {1'b0, arb_charge_len[PORT*LEN_W+:LEN_W]} +
+          {{(LEN_W + 1 - OVERHEAD_W) {1'b0}}, cfg_overhead[PORT*OVERHEAD_W+:OVERHEAD_W]};
+      wire signed [WIDE_W-1:0] cost = $signed(
+          {{(WIDE_W - LEN_W - 1 - FRAC_W) {1'b0}}, cost_bytes, {FRAC_W{1'b0}}}
+      );
+
+      // the cycle before
+      reg charged_before;
+      reg signed [WIDE_W-1:0] tokens_before;
+      reg signed [WIDE_W-1:0] rate_before;
+      reg signed [WIDE_W-1:0] cost_before;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          charged_before <= 1'b0;
+        end else begin
+          charged_before <= cfg_shape_en[i] && charged && (arb_charge_len[PORT*LEN_W+:LEN_W] != 0);
+        end
+      end
+
+      always @(posedge clk) begin
+        tokens_before <= tokens;
+        rate_before   <= rate;
+        cost_before   <= cost;
+      end
+
+      a_tokens_burst_max :
+      assert property (@(posedge clk) disable iff (!checking) tokens <= BURST_MAX)
+      else $error("bv_sched_shaper: queue %0d tokens %0d above the largest burst", i, tokens);
+
+      // a wrap past the floor would lift the tokens by nearly 2^38
+      a_tokens_charge_no_lift :
+      assert property (@(posedge clk) disable iff (!checking)
+          charged_before |-> tokens <= tokens_before + rate_before)
+      else
+        $error(
+            "bv_sched_shaper: queue %0d tokens %0d after a charge from %0d",
+            i,
+            tokens,
+            tokens_before
+        );
+
+      a_tokens_floor :
+      assert property (@(posedge clk) disable iff (!checking)
+          charged_before && (tokens_before + rate_before - cost_before <= TOKEN_FLOOR) |->
+          tokens == TOKEN_FLOOR)
+      else $error("bv_sched_shaper: queue %0d tokens %0d not held at the floor", i, tokens);
+
+      a_conform :
+      assert property (@(posedge clk) disable iff (!checking)
+          shaper_conform[i] == (!cfg_shape_en[i] || tokens >= 0))
+      else
+        $error(
+            "bv_sched_shaper: queue %0d conform %0b with tokens %0d", i, shaper_conform[i], tokens
+        );
+    end
+  endgenerate
+
 endmodule
 
 bind bv_sched_shaper bv_sched_shaper_checker #(
@@ -147,5 +226,6 @@ bind bv_sched_shaper bv_sched_shaper_checker #(
     .arb_charge_valid(arb_charge_valid),
     .arb_charge_queue(arb_charge_queue),
     .arb_charge_len(arb_charge_len),
+    .shaper_conform(shaper_conform),
     .shaper_tokens(shaper_tokens)
 );
