@@ -269,6 +269,23 @@ specification, and compare the design with it:
 - The shaper harness keeps only the tokens, rate and charge of the cycle
   before.
 
+The backlog and pause state is held in ``bv_sched_backlog_model`` and
+``bv_sched_pause_model`` of ``dv/bv_sched/sva``. The harness and the bound
+checker of the unit both instantiate the same model, so a proof and its
+concurrent twin compare the design with one description of the specification,
+and the ``.sby`` file reads the model from ``dv/``. The model flops take the
+active-low asynchronous reset of the design. SymbiYosys turns them into
+synchronous flops (``async2sync``) as it does the RTL, and because reset is
+asserted in the first cycle only, every later cycle sees the same model state
+as with a synchronous reset.
+
+The shaper state stays written twice, in the harness and in
+``bv_sched_shaper_checker``. It is a one-cycle history of five values per
+queue, and a shared module would have to pass all five out as packed vectors
+to both users, which takes more code than it saves. The harness also keeps
+the charge flag of the cycle before without a reset, so the proof checks the
+first cycle after reset as well, while the checker resets it.
+
 Proofs
 ~~~~~~
 

@@ -52,9 +52,30 @@ module bv_sched_backlog_checker (
 
   assign checking = rst_n && reset_seen;
 
+  // specification model of the counts, shared with the formal harness
+  wire [NUM_LANES-1:0] lane_in_range;
+  wire [NUM_QUEUES-1:0] queue_refused;
+  wire [NUM_QUEUES*WIDE_W-1:0] queue_expected;
+
+  bv_sched_backlog_model #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_PRIOS(NUM_PRIOS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_model (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enq_valid     (enq_valid),
+      .enq_port      (enq_port),
+      .enq_queue     (enq_queue),
+      .arb_pick_valid(arb_pick_valid),
+      .arb_pick_queue(arb_pick_queue),
+      .lane_in_range (lane_in_range),
+      .queue_refused (queue_refused),
+      .queue_expected(queue_expected)
+  );
+
   // range errors
   wire [NUM_LANES-1:0] lane_range;
-  wire [NUM_LANES-1:0] lane_in_range;
 
   genvar lane;
   generate
@@ -62,9 +83,6 @@ module bv_sched_backlog_checker (
       assign lane_range[lane] = enq_valid[lane] &&
           (({{(32 - PORT_W) {1'b0}}, enq_port[lane*PORT_W+:PORT_W]} >= PORTS_WORD) ||
            ({{(32 - QUEUE_W) {1'b0}}, enq_queue[lane*QUEUE_W+:QUEUE_W]} >= PRIOS_WORD));
-      assign lane_in_range[lane] =
-          ({{(32 - PORT_W) {1'b0}}, enq_port[lane*PORT_W+:PORT_W]} < PORTS_WORD) &&
-          ({{(32 - QUEUE_W) {1'b0}}, enq_queue[lane*QUEUE_W+:QUEUE_W]} < PRIOS_WORD);
     end
   endgenerate
 
@@ -88,7 +106,6 @@ module bv_sched_backlog_checker (
 
   // counts, each against the value expected from the one before
   wire [NUM_QUEUES-1:0] queue_overflow;
-  wire [NUM_QUEUES-1:0] queue_refused;
 
   genvar queue;
   generate
@@ -150,29 +167,8 @@ module bv_sched_backlog_checker (
           backlog_nonempty[queue] == (count != 0))
       else $error("bv_sched_backlog: queue %0d nonempty does not follow the count", queue);
 
-      // accepted notices less picks, kept apart from the design
-      reg [WIDE_W-1:0] expected;
-
-      wire notice0 = enq_valid[0] && lane_in_range[0] && (enq_port[0+:PORT_W] == PORT_ID) &&
-          (enq_queue[0+:QUEUE_W] == PRIO_ID);
-      wire notice1 = enq_valid[1] && lane_in_range[1] &&
-          (enq_port[PORT_W+:PORT_W] == PORT_ID) && (enq_queue[QUEUE_W+:QUEUE_W] == PRIO_ID);
-
-      // lane 0 first, each lane against NUM_CELLS, then the pick
-      wire accept0 = notice0 && (expected < CELLS_WIDE);
-      wire [WIDE_W-1:0] accepted_lane0 = expected + {{(WIDE_W - 1) {1'b0}}, accept0};
-      wire accept1 = notice1 && (accepted_lane0 < CELLS_WIDE);
-      wire [WIDE_W-1:0] accepted_lane1 = accepted_lane0 + {{(WIDE_W - 1) {1'b0}}, accept1};
-
-      assign queue_refused[queue] = (notice0 && !accept0) || (notice1 && !accept1);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          expected <= {WIDE_W{1'b0}};
-        end else begin
-          expected <= accepted_lane1 - {{(WIDE_W - 1) {1'b0}}, pick};
-        end
-      end
+      // accepted notices less picks
+      wire [WIDE_W-1:0] expected = queue_expected[queue*WIDE_W+:WIDE_W];
 
       a_count_above_zero :
       assert property (@(posedge clk) disable iff (!checking) !expected[WIDE_W-1])
