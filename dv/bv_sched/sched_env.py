@@ -766,3 +766,27 @@ class SchedEnv(Waiting):
         if (access.data, access.pslverr) != (data & 0xFFFFFFFF, pslverr):
             self.error("APB read %#06x: data %#010x pslverr %d, model %#010x pslverr %d"
                        % (access.address, access.data, access.pslverr, data & 0xFFFFFFFF, pslverr))
+
+
+async def started(dut, ports=None):
+    """A started environment with the pause timers of the ports given (every port by default) cleared."""
+    env = SchedEnv(dut)
+    await env.start()
+    for port in range(env.ports) if ports is None else ports:
+        await env.write(port_reg(port, PAUSE_CLEAR), 0xFF)
+    return env
+
+
+async def apply(env, writes):
+    """Back-to-back writes; every one must be accepted. Returns the edge of the last."""
+    accesses = [env.submit(True, address, data) for address, data in writes]
+    await env.until(lambda: accesses[-1].done, 6 * len(accesses) + 20, "%d register writes" % len(accesses))
+    refused = ["%#06x" % access.address for access in accesses if access.pslverr != 0]
+    assert not refused, "writes refused: %s" % ", ".join(refused)
+    return accesses[-1].edge
+
+
+async def expect_read(env, address, value, label):
+    data, pslverr = await env.read(address)
+    env.expect((data, pslverr) == (value & 0xFFFFFFFF, 0), "%s: read %#06x gave %#x pslverr %d, the specification "
+               "gives %#x" % (label, address, data, pslverr, value & 0xFFFFFFFF))

@@ -3,9 +3,9 @@ import pytest
 
 import sched_runner
 from sched_env import (
-    CTRL, LEN_MAX, NODE_CFG, NODE_DEFICIT, NODE_QUANTUM, OUTSTANDING, OUT_DEPTH, OVERHEAD, PAUSE_CLEAR, QUANTUM_MAX,
-    QUEUE_BURST, QUEUE_CFG, QUEUE_DEFICIT, QUEUE_QUANTUM, QUEUE_RATE, QUEUE_SHAPE, QUEUE_TOKENS, QUEUE_TOKENS_FRAC,
-    SchedEnv, node_reg, port_reg, queue_reg)
+    CTRL, LEN_MAX, NODE_CFG, NODE_DEFICIT, NODE_QUANTUM, OUTSTANDING, OUT_DEPTH, OVERHEAD, QUANTUM_MAX, QUEUE_BURST,
+    QUEUE_CFG, QUEUE_DEFICIT, QUEUE_QUANTUM, QUEUE_RATE, QUEUE_SHAPE, QUEUE_TOKENS, QUEUE_TOKENS_FRAC, apply,
+    expect_read, node_reg, port_reg, queue_reg, started)
 
 MODULE = "test_sched_bounds"
 DEFICIT_FLOOR = -(1 << 21)
@@ -21,28 +21,6 @@ ROUND_CHARGE = OUT_DEPTH * LEN_MAX
 
 def cfg(strict=False, node=0):
     return int(strict) | node << 4
-
-
-async def started(dut):
-    env = SchedEnv(dut)
-    await env.start()
-    await env.write(port_reg(0, PAUSE_CLEAR), 0xFF)
-    return env
-
-
-async def apply(env, writes):
-    """Back-to-back writes; every one must be accepted. Returns the edge of the last."""
-    accesses = [env.submit(True, address, data) for address, data in writes]
-    await env.until(lambda: accesses[-1].done, 6 * len(accesses) + 20, "%d register writes" % len(accesses))
-    refused = ["%#06x" % access.address for access in accesses if access.pslverr != 0]
-    assert not refused, "writes refused: %s" % ", ".join(refused)
-    return accesses[-1].edge
-
-
-async def expect_read(env, address, value, label):
-    data, pslverr = await env.read(address)
-    env.expect((data, pslverr) == (value & 0xFFFFFFFF, 0), "%s: read %#06x gave %#x pslverr %d, the specification "
-               "gives %#x" % (label, address, data, pslverr, value & 0xFFFFFFFF))
 
 
 async def charge_round(env, port, queue, before, after):
@@ -99,7 +77,7 @@ async def served_through_refills(env, port, queue, node):
 
 @cocotb.test()
 async def queue_deficit_floor(dut):
-    env = await started(dut)
+    env = await started(dut, ports=[0])
     port, queue, node = 0, env.prios - 1, 1
     address = queue_reg(port, queue, QUEUE_CFG)
     await apply(env, [(address, cfg(node=node))])
@@ -113,7 +91,7 @@ async def queue_deficit_floor(dut):
 
 @cocotb.test()
 async def node_deficit_floor_moved_queue(dut):
-    env = await started(dut)
+    env = await started(dut, ports=[0])
     port, queue = 0, 1
     home, target = 1, 3
     address = queue_reg(port, queue, QUEUE_CFG)
@@ -136,7 +114,7 @@ async def node_deficit_floor_moved_queue(dut):
 
 @cocotb.test()
 async def node_deficit_floor_strict_node(dut):
-    env = await started(dut)
+    env = await started(dut, ports=[0])
     port, queue, node = 0, 2, 2
     address = node_reg(port, node, NODE_CFG)
     await apply(env, [(queue_reg(port, queue, QUEUE_CFG), cfg(node=node))])
@@ -150,7 +128,7 @@ async def node_deficit_floor_strict_node(dut):
 
 @cocotb.test()
 async def token_floor(dut):
-    env = await started(dut)
+    env = await started(dut, ports=[0])
     port, queue = 0, env.prios - 2
     overhead = 255
     shape = queue_reg(port, queue, QUEUE_SHAPE)
@@ -177,7 +155,7 @@ async def token_floor(dut):
 
 @cocotb.test()
 async def upper_ends(dut):
-    env = await started(dut)
+    env = await started(dut, ports=[0])
     port, queue, node = 0, 1, 2
     await apply(env, [(queue_reg(port, queue, QUEUE_CFG), cfg(node=node)),
                       (queue_reg(port, queue, QUEUE_QUANTUM), QUANTUM_MAX),

@@ -4,32 +4,9 @@ import pytest
 import sched_runner
 from sched_env import (
     CTRL, LEN_MAX, NODE_DEFICIT, NODE_QUANTUM, PAUSE_CLEAR, QUANTUM_MIN, QUEUE_CFG, QUEUE_COUNT, QUEUE_DEFICIT,
-    QUEUE_PAUSE, QUEUE_QUANTUM, SchedEnv, node_reg, port_reg, queue_reg)
+    QUEUE_PAUSE, QUEUE_QUANTUM, apply, expect_read, node_reg, port_reg, queue_reg, started)
 
 MODULE = "test_sched_scenarios"
-
-
-async def started(dut):
-    env = SchedEnv(dut)
-    await env.start()
-    for port in range(env.ports):
-        await env.write(port_reg(port, PAUSE_CLEAR), 0xFF)
-    return env
-
-
-async def apply(env, writes):
-    """Back-to-back writes; every one must be accepted. Returns the edge of the last."""
-    accesses = [env.submit(True, address, data) for address, data in writes]
-    await env.until(lambda: accesses[-1].done, 6 * len(accesses) + 20, "%d register writes" % len(accesses))
-    refused = ["%#06x" % access.address for access in accesses if access.pslverr != 0]
-    assert not refused, "writes refused: %s" % ", ".join(refused)
-    return accesses[-1].edge
-
-
-async def expect_read(env, address, value, label):
-    data, pslverr = await env.read(address)
-    env.expect((data, pslverr) == (value & 0xFFFFFFFF, 0), "%s: read %#06x gave %#x pslverr %d, the specification "
-               "gives %#x" % (label, address, data, pslverr, value & 0xFFFFFFFF))
 
 
 def grants(env, port, start=0):
