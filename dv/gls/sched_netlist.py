@@ -6,8 +6,7 @@ import cocotb
 import gate_level
 import test_sched_random as random_test
 from gate_level import write_result
-from sched_env import (CLOCK_PS, OUTSTANDING, PAUSE_CLEAR, QUEUE_COUNT, RELEASE_EDGES, SchedEnv, port_reg,
-                       queue_reg)
+from sched_env import CLOCK_PS, RELEASE_EDGES, SchedEnv
 
 READIES = ("enq0_ready", "enq1_ready", "rpt_ready", "rxpfc_ready")
 # outputs that stay low while nothing is offered
@@ -85,18 +84,7 @@ async def exchange(env, rng):
             reset_done = True
             await random_test.reset_under_traffic(env, rng)
 
-    # backlog out and every report back
-    env.notices.clear()
-    for port in range(env.ports):
-        env.take_prob[port] = 1.0
-        env.pace[port] = None
-        env.frames[port].clear()
-        await env.write(port_reg(port, PAUSE_CLEAR), 0xFF)
-    await env.run(600)
-    for port in range(env.ports):
-        for queue in range(env.prios):
-            await env.read(queue_reg(port, queue, QUEUE_COUNT))
-        await env.read(port_reg(port, OUTSTANDING))
+    await random_test.drain(env)
     return reset_done
 
 

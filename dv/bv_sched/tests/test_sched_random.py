@@ -208,6 +208,21 @@ async def reset_under_traffic(env, rng):
     await configure(env, rng)
 
 
+async def drain(env):
+    """Lets the backlog go out and every report come back, then reads every count."""
+    env.notices.clear()
+    for port in range(env.ports):
+        env.take_prob[port] = 1.0
+        env.pace[port] = None
+        env.frames[port].clear()
+        await env.write(port_reg(port, PAUSE_CLEAR), 0xFF)
+    await env.run(600)
+    for port in range(env.ports):
+        for queue in range(env.prios):
+            await env.read(queue_reg(port, queue, QUEUE_COUNT))
+        await env.read(port_reg(port, OUTSTANDING))
+
+
 async def random_traffic(env, rng):
     env.length = packet_length
     await configure(env, rng)
@@ -222,18 +237,8 @@ async def random_traffic(env, rng):
             reset_done = True
             await reset_under_traffic(env, rng)
 
-    # let the backlog go out and every report come back
-    env.notices.clear()
-    for port in range(env.ports):
-        env.take_prob[port] = 1.0
-        env.pace[port] = None
-        env.frames[port].clear()
-        await env.write(port_reg(port, PAUSE_CLEAR), 0xFF)
-    await env.run(600)
-    for port in range(env.ports):
-        for queue in range(env.prios):
-            await env.read(queue_reg(port, queue, QUEUE_COUNT))
-        await env.read(port_reg(port, OUTSTANDING))
+    await drain(env)
+
     taken = sum(len(records) for records in env.taken)
     env.log.info("%d grants taken, %d notices, %d frames over %d cycles", taken, len(env.notices_sent),
                  sum(len(frames) for frames in env.pfc_sent), env.cycle)
