@@ -52,6 +52,28 @@ module bv_sched_backlog_checker (
 
   assign checking = rst_n && reset_seen;
 
+  // specification model of the counts, shared with the formal harness
+  wire [NUM_LANES-1:0] lane_in_range;
+  wire [NUM_QUEUES-1:0] queue_refused;
+  wire [NUM_QUEUES*WIDE_W-1:0] queue_expected;
+
+  bv_sched_backlog_model #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_PRIOS(NUM_PRIOS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_model (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enq_valid     (enq_valid),
+      .enq_port      (enq_port),
+      .enq_queue     (enq_queue),
+      .arb_pick_valid(arb_pick_valid),
+      .arb_pick_queue(arb_pick_queue),
+      .lane_in_range (lane_in_range),
+      .queue_refused (queue_refused),
+      .queue_expected(queue_expected)
+  );
+
   // range errors
   wire [NUM_LANES-1:0] lane_range;
 
@@ -67,6 +89,20 @@ module bv_sched_backlog_checker (
   a_err_range :
   assert property (@(posedge clk) disable iff (!checking) backlog_err_range == |lane_range)
   else $error("bv_sched_backlog: range error %0b, lanes %b", backlog_err_range, lane_range);
+
+  // picks name a queue with packets, which the formal proof of the backlog assumes
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      wire [QUEUE_W-1:0] pick_queue = arb_pick_queue[port*QUEUE_W+:QUEUE_W];
+
+      a_pick_nonempty :
+      assert property (@(posedge clk) disable iff (!checking)
+          arb_pick_valid[port] |-> ({{(32 - QUEUE_W) {1'b0}}, pick_queue} < PRIOS_WORD) &&
+          backlog_nonempty[port*NUM_PRIOS+integer'(pick_queue)])
+      else $error("bv_sched_backlog: port %0d picked queue %0d without packets", port, pick_queue);
+    end
+  endgenerate
 
   // counts, each against the value expected from the one before
   wire [NUM_QUEUES-1:0] queue_overflow;
@@ -130,6 +166,32 @@ module bv_sched_backlog_checker (
       assert property (@(posedge clk) disable iff (!checking)
           backlog_nonempty[queue] == (count != 0))
       else $error("bv_sched_backlog: queue %0d nonempty does not follow the count", queue);
+
+      // accepted notices less picks
+      wire [WIDE_W-1:0] expected = queue_expected[queue*WIDE_W+:WIDE_W];
+
+      a_count_above_zero :
+      assert property (@(posedge clk) disable iff (!checking) !expected[WIDE_W-1])
+      else $error("bv_sched_backlog: queue %0d picked more often than it was filled", queue);
+
+      a_count_within_cells :
+      assert property (@(posedge clk) disable iff (!checking) expected <= CELLS_WIDE)
+      else $error("bv_sched_backlog: queue %0d accepted past NUM_CELLS", queue);
+
+      a_count_accepted :
+      assert property (@(posedge clk) disable iff (!checking) {2'b00, count} == expected)
+      else
+        $error(
+            "bv_sched_backlog: queue %0d count %0d, accepted less picked %0d",
+            queue,
+            count,
+            expected
+        );
+
+      a_count_nonempty :
+      assert property (@(posedge clk) disable iff (!checking)
+          backlog_nonempty[queue] == (count != {CNT_W{1'b0}}))
+      else $error("bv_sched_backlog: queue %0d nonempty flag off its count %0d", queue, count);
     end
   endgenerate
 
@@ -139,6 +201,16 @@ module bv_sched_backlog_checker (
     $error(
         "bv_sched_backlog: overflow error %0b, expected %0b", backlog_err_overflow, |queue_overflow
     );
+
+  // error outputs against the accepted notices
+  a_range_error :
+  assert property (@(posedge clk) disable iff (!checking)
+      backlog_err_range == |(enq_valid & ~lane_in_range))
+  else $error("bv_sched_backlog: range error %0b off the notices", backlog_err_range);
+
+  a_overflow_error :
+  assert property (@(posedge clk) disable iff (!checking) backlog_err_overflow == |queue_refused)
+  else $error("bv_sched_backlog: overflow error %0b off the refused notices", backlog_err_overflow);
 
 endmodule
 

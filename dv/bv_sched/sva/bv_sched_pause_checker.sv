@@ -54,6 +54,23 @@ module bv_sched_pause_checker (
     end
   end
 
+  // specification model of the timers, shared with the formal harness
+  wire [NUM_QUEUES*PAUSE_W-1:0] timer_expected;
+
+  bv_sched_pause_model #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_PRIOS(NUM_PRIOS)
+  ) u_model (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rxpfc_valid    (rxpfc_valid),
+      .rxpfc_class_en (rxpfc_class_en),
+      .rxpfc_time     (rxpfc_time),
+      .cfg_pause_incr (cfg_pause_incr),
+      .csr_pause_clear(csr_pause_clear),
+      .timer_expected (timer_expected)
+  );
+
   // accumulator and tick per port, from the timers of the cycle before
   wire [NUM_PORTS-1:0] tick_prev;
 
@@ -143,6 +160,28 @@ module bv_sched_pause_checker (
             timer,
             timer_prev,
             tick_prev[PORT]
+        );
+
+      a_paused_while_timer :
+      assert property (@(posedge clk) disable iff (!checking)
+          pause_paused[i] == (timer_expected[i*PAUSE_W+:PAUSE_W] != 0))
+      else
+        $error(
+            "bv_sched_pause: queue %0d paused %0b, timer %0d expected",
+            i,
+            pause_paused[i],
+            timer_expected[i*PAUSE_W+:PAUSE_W]
+        );
+
+      a_timer_expected :
+      assert property (@(posedge clk) disable iff (!checking)
+          timer == timer_expected[i*PAUSE_W+:PAUSE_W])
+      else
+        $error(
+            "bv_sched_pause: queue %0d timer %0d, %0d expected",
+            i,
+            timer,
+            timer_expected[i*PAUSE_W+:PAUSE_W]
         );
     end
   endgenerate

@@ -1,4 +1,4 @@
-module bv_sched_pause_props (
+module bv_sched_pause_model (
     clk,
     rst_n,
     rxpfc_valid,
@@ -6,14 +6,15 @@ module bv_sched_pause_props (
     rxpfc_time,
     cfg_pause_incr,
     csr_pause_clear,
-    pause_paused,
-    pause_timer
+    timer_expected
 );
 
   parameter NUM_PORTS = 4;
   parameter NUM_PRIOS = 8;
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_sched_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_QUEUES = NUM_PORTS * NUM_PRIOS;
 
@@ -24,25 +25,9 @@ module bv_sched_pause_props (
   input [NUM_PORTS*PFC_CLASSES*PAUSE_W-1:0] rxpfc_time;
   input [NUM_PORTS*INCR_W-1:0] cfg_pause_incr;
   input [NUM_QUEUES-1:0] csr_pause_clear;
-  input [NUM_QUEUES-1:0] pause_paused;
-  input [NUM_QUEUES*PAUSE_W-1:0] pause_timer;
-
-  // nothing is checked before the first reset, because flops start random in simulation
-  reg  reset_seen;
-  wire checking;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign checking = rst_n && reset_seen;
+  output [NUM_QUEUES*PAUSE_W-1:0] timer_expected;
 
   // pause quanta of each port, counted apart from the design
-  wire [NUM_QUEUES*PAUSE_W-1:0] timer_expected;
   wire [NUM_PORTS-1:0] tick;
 
   genvar port;
@@ -86,40 +71,7 @@ module bv_sched_pause_props (
       end
 
       assign timer_expected[i*PAUSE_W+:PAUSE_W] = timer;
-
-      a_paused_while_timer :
-      assert property (@(posedge clk) disable iff (!checking) pause_paused[i] == (timer != 0))
-      else
-        $error(
-            "bv_sched_pause: queue %0d paused %0b, timer %0d expected", i, pause_paused[i], timer
-        );
-
-      a_timer_expected :
-      assert property (@(posedge clk) disable iff (!checking)
-          pause_timer[i*PAUSE_W+:PAUSE_W] == timer)
-      else
-        $error(
-            "bv_sched_pause: queue %0d timer %0d, %0d expected",
-            i,
-            pause_timer[i*PAUSE_W+:PAUSE_W],
-            timer
-        );
     end
   endgenerate
 
 endmodule
-
-bind bv_sched_pause bv_sched_pause_props #(
-    .NUM_PORTS(NUM_PORTS),
-    .NUM_PRIOS(NUM_PRIOS)
-) u_bv_sched_pause_props (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rxpfc_valid(rxpfc_valid),
-    .rxpfc_class_en(rxpfc_class_en),
-    .rxpfc_time(rxpfc_time),
-    .cfg_pause_incr(cfg_pause_incr),
-    .csr_pause_clear(csr_pause_clear),
-    .pause_paused(pause_paused),
-    .pause_timer(pause_timer)
-);
