@@ -484,6 +484,68 @@ violations when the kernel stopped its router for lack of memory at 13.1 GB.
      - from ``rst_core_n`` of bv_top, which is asserted asynchronously and
        released through ``bv_rst_sync``. A unit's ``rst_n`` is timed.
 
+Place and route of bv_sched
+---------------------------
+
+The all-minimum build of bv_sched (1 port, 4 queues, 4,096 cells) synthesizes
+to 14,041 cells, under the 40,000 of a whole-block layout, so
+``make pnr-sched-min`` lays it out whole, with ``bv_sched_top`` as the top and
+its ports ``clk_core`` and ``rst_core_n``. That build holds only a four-member
+pick at the queue level, so ``make pnr-sched-arb`` also lays out
+``bv_sched_arb`` alone at ``NUM_PRIOS`` 8 (``BV_TOP_PARAMS``, since the
+arbiter takes no other parameter), with its ports ``clk`` and ``rst_n``.
+``make pnr-sched`` runs both. Both use the config and SDC of the engine's
+units, with the same port budgets and the same pass rules. The reset of
+``bv_sched_top`` is released through ``bv_rst_sync`` and is a false path,
+and the arbiter's reset port is timed like any other input.
+
+The first attempt ran both on the RTL before the shaper formed its charge once
+per port and before the deficit lost its unreachable limits. Both were routed
+with no DRC violation and met setup, but each missed BC hold on an output
+that comes straight from a flop: the arbiter by 8.8 ps on a node deficit
+output and the all-minimum build by 10.5 ps on ``prdata``, at the 20 ps
+margin of hold repair. The second attempt ran on the final RTL with a margin
+of 40 ps for both designs, set in ``syn/config.mk`` with its reason as for
+bv_acct, and passed.
+
+.. list-table:: Layout of bv_sched, second attempt, final RTL (commit 85dedc7), 3.0 ns
+   :header-rows: 1
+
+   * - Design
+     - Cells after synthesis
+     - Cells after layout
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Run time
+     - Peak memory
+   * - all-minimum build, whole
+     - 14,041
+     - 37,274
+     - +650.1 ps
+     - +85.1 ps
+     - +1,370.7 ps
+     - +13.8 ps
+     - 0
+     - 66 min
+     - 5.9 GB
+   * - ``bv_sched_arb``, eight queues
+     - 9,097
+     - 24,335
+     - +52.1 ps
+     - +63.7 ps
+     - +672.3 ps
+     - +17.7 ps
+     - 0
+     - 58 min
+     - 4.6 GB
+
+Both ran side by side on four of eight cores, beside a synthesis, a gate-level
+run and a CI run. The cells after layout include the tap, filler and hold
+buffer cells of the flow. Every net was routed in both.
+
 Gate-level simulation
 ---------------------
 
