@@ -283,10 +283,14 @@ the Python packages and runs the CI targets.
 | `make pnr-sched` | bv_sched's all-minimum build laid out whole (`pnr-sched-min`) and its arbiter alone at eight queues (`pnr-sched-arb`) | no |
 | `make gls-sched` | the same gate-level run for bv_sched's all-minimum build | no |
 
-The whole `.ci/run` was run once on a fresh clone with an empty HOME, pinned
-to two cores (`taskset -c 2,3`, the other cores busy with a layout), and passed
-in 63.5 minutes (124 CPU-minutes), against the aim of staying within 90 minutes
-on two cores: lint 16 s, elab 19 s, test 32.0 min (242 tests, 69 of them of
-bv_sched), coverage 12 s, formal 20.9 min, mutants 9.7 min (60 rows). The tests
-of bv_sched alone, builds included, took 4.3 minutes on two cores
-(`pytest -n 2 dv/bv_sched`).
+The whole `.ci/run` was run once on a fresh clone of the final RTL (commit
+ef79e4e) with an empty HOME, pinned to two cores (`taskset -c 6,7`, the other
+cores busy with two layouts, a synthesis and a gate-level run), and passed in
+67.3 minutes against the aim of staying within 90 minutes on two cores: lint
+19 s, elab 22 s, test 35.2 min (290 tests), coverage 20 s (both blocks),
+formal 20.8 min (110 tasks, 61 s of them bv_sched's) and mutants 10.2 min (60
+rows). Its CPU time was not measured. After it, only the bound checkers,
+formal harnesses and test helpers of bv_sched were reorganized (every
+property, label and assertion kept) and documents changed. The scheduler
+suite with coverage, its ten proofs and `make gls-sched` were rerun on that
+version and pass.
