@@ -10,7 +10,9 @@ in ``FORMAL_PROOFS`` of ``formal/formal.mk`` and run with ``make formal`` under
 the rules of the Belvedere-TM formal verification: only a PASS from SymbiYosys
 passes, and an error, a time-out or an undecided induction step fails. Each
 property also has a concurrent twin in a bound checker, so it runs in every
-scheduler test.
+scheduler test. In one CI run on two cores (the final RTL, commit ef79e4e),
+``make formal`` took 20.8 minutes for the 110 tasks of both blocks, 61 s of
+them for the ten tasks of bv_sched.
 
 Arbiter
 -------

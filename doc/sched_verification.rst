@@ -99,7 +99,7 @@ in simulation.
        in a refill to one whose deficit plus quantum is positive when one is;
        at most 32 outstanding and no pick at 32; the outcome of every report;
        the grant holds until taken; each deficit update against an independent
-       saturating sum; idle deficits hold still
+       sum held at the floor; idle deficits hold still
    * - ``bv_sched_backlog_checker``
      - a pick only of a queue above zero; each count steps by its notices less
        its pick and never passes ``NUM_CELLS``; the range and overflow errors
