@@ -228,7 +228,7 @@ unless the row says otherwise.
 | model against the RTL | every grant and status read matching | about 20,000 cycles of random traffic on each of the three builds, every grant, `irq` and read matching | `test_random` |
 | deficit and token bounds | a deficit never above 1,048,575 and held at -2,097,152, tokens never above 1,048,575 bytes and held at -2,097,152 bytes | every floor reached through the ports on the three builds (a queue made a DWRR member, a queue moved to another node and a node made a DWRR member, each with 32 grants of 16,383 bytes outstanding, and shaping switched on under outstanding grants), read back, held and recovered under traffic; a deficit and a bucket of exactly 1,048,575 bytes; the upper bounds proven (below) | `test_sched_bounds`, `make formal` |
 | line and branch coverage of bv_sched's RTL | 90% each, every cover point hit | counted by `verilator_coverage` from the first reset release over the three builds: 100% of line points (195 of 195) and of branch points (344 of 344), all 25 cover points hit on every build that must hit them, one exclusion (a loop that has no iteration at eight priorities) | `make coverage` |
-| formal proofs, 2 ports and 4 queues | eligibility of every pick, counts, work conservation, strict order, pause, the outstanding list, deficit and token bounds | 10 tasks pass, none bounded, 61 s of the formal run in all: at the arbiter alone, a pick names only an eligible queue of the picked node, work conservation, strict order at both levels and the refill rule (`bv_sched_arb.pick`), the outstanding list never overflows, its count equals its entries and a report charges the oldest grant (`list`), every deficit at most 1,048,575 with the update rule and its floor (`deficit`), each by k-induction; at the top level, every pick's queue non-empty, unpaused, conforming and on an enabled port, and a frame binding from the next cycle (`bv_sched_top.picks`); counts equal accepted notices less picks (`bv_sched_backlog`, abc pdr), timers as the specification gives them (`bv_sched_pause`, abc pdr) and tokens never above the largest burst (`bv_sched_shaper`); a cover task reaches every case from reset | `make formal` |
+| formal proofs, 2 ports and 4 queues | eligibility of every pick, counts, work conservation, strict order, pause, the outstanding list, deficit and token bounds | 10 tasks pass in 61 s of the formal run, 9 of them proofs without a bound and one a cover task that reaches every case of the arbiter from reset within 36 steps: at the arbiter alone, a pick names only an eligible queue of the picked node, work conservation, strict order at both levels and the refill rule (`bv_sched_arb.pick`), the outstanding list never overflows, its count equals its entries and a report charges the oldest grant (`list`), every deficit at most 1,048,575 with the update rule and its floor (`deficit`), each by k-induction; at the top level, every pick's queue non-empty, unpaused, conforming and on an enabled port, and a frame binding from the next cycle (`bv_sched_top.picks`); counts equal accepted notices less picks (`bv_sched_backlog`, abc pdr), timers as the specification gives them (`bv_sched_pause`, abc pdr) and tokens never above the largest burst (`bv_sched_shaper`) | `make formal` |
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand and all are killed by their tests, none waived; 4 rows of the first draw did not build, and 2 left when their lines were removed | `make mutants` |
 | setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +522.0 ps, 86,595 cells (35,661 in the shaper), 6,641 registers, on the final RTL | `make synth-sched` |
 | layout, all-minimum build whole and the arbiter at eight queues | routed, no DRC, no negative setup or hold slack at WC and BC | both routed with no DRC violation and passed on the final RTL at 3.0 ns: the all-minimum build whole (14,041 cells after synthesis) +650.1 ps WC setup, +13.8 ps BC hold; the arbiter alone (9,097 cells) +52.1 ps WC setup, +17.7 ps BC hold; the second attempt, with a 40 ps hold margin for outputs straight from flops | `make pnr-sched` |
@@ -241,8 +241,9 @@ unless the row says otherwise.
   of the properties in simulation only.
 - The proofs show that no pause timer is cleared without a `PAUSE_CLEAR`
   write, but not that every completed write clears, and not that a frame
-  offered while `rxpfc_ready` is low leaves the timers alone. Tests check
-  both (`test_pause_timing`, `test_random`).
+  offered while `rxpfc_ready` is low leaves the timers alone. The first is
+  checked by `test_pause_timing`. No test offers a frame while
+  `rxpfc_ready` is low.
 - The arbiter's proofs assume that its locked configuration changes only
   while `cfg_enable` is low, and allow a change at the edge that raises it,
   which the register block never makes. The shaper's floor property is
