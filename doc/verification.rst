@@ -1958,8 +1958,9 @@ below.
 
 ``make coverage`` fails in each of these cases:
 
-* no data file exists, or a data file is older than a file of ``rtl/`` or
-  ``dv/sva``, than ``dv/tb/bv_cov_zero.sv`` or than ``dv/coverage.vlt``
+* no data file exists, one of the three shipped builds has none, or a data
+  file is older than a file of ``rtl/`` or ``dv/sva``, than
+  ``dv/tb/bv_cov_zero.sv`` or than ``dv/coverage.vlt``
 * ``verilator_coverage`` is missing, is of another version than
   ``verilator``, exits with an error, prints an error or a warning, gives an
   empty report or a line that the script cannot read
