@@ -261,8 +261,9 @@ below gives no builds.
 Cover points
 ~~~~~~~~~~~~
 
-``bv_sched_cover`` is bound into ``bv_sched_top`` and ``bv_sched_arb_cover``
-into each arbiter, so the second has one set of points per port. A cover point
+``bv_sched_cover`` is bound into ``bv_sched_top``. The arbiter's points sit in
+``bv_sched_arb_checker``, bound into each arbiter, beside the level rule that
+they read, so they have one set per port. A cover point
 is hit on a build when any of its points was hit in a test of that build.
 
 .. list-table::
@@ -273,42 +274,42 @@ is hit on a build when any of its points was hit in a test of that build.
      - Builds
      - Reached when
    * - ``c_outstanding_full``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - a port has 32 grants outstanding
    * - ``c_outstanding_drained``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - the outstanding count of a port returns to zero after it reached 32,
        with no reset between
    * - ``c_refill_node``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - a node-level refill pick: no eligible node is strict or has a deficit
        above zero, and one has a deficit plus quantum above zero
    * - ``c_refill_queue``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - a queue-level refill pick in the chosen node, under the same rule
    * - ``c_fallback_node``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - a node-level pick in which no eligible node is strict or has a deficit
        plus quantum above zero
    * - ``c_fallback_queue``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - a queue-level pick in the chosen node under the same rule
    * - ``c_rpt_zero``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - a report of length zero with a grant outstanding
    * - ``c_rpt_empty``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - a report with no grant outstanding
    * - ``c_strict_beside_dwrr``
-     - ``bv_sched_arb_cover``
+     - ``bv_sched_arb_checker``
      - all
      - a pick from a node in which a strict and a DWRR queue are both eligible
    * - ``c_enq_lanes_meet_pick``

@@ -120,6 +120,7 @@ module bv_sched_arb_checker (
   logic node_boost_any;
   logic queue_strict_any;
   logic [QUEUE_W-1:0] queue_strict_top;
+  logic queue_dwrr_any;
   logic queue_positive_any;
   logic queue_boost_any;
   logic node_refill;
@@ -155,6 +156,7 @@ module bv_sched_arb_checker (
     picked_node = cfg_queue_node[arb_pick_queue*NODE_W+:NODE_W];
     queue_strict_any = 1'b0;
     queue_strict_top = '0;
+    queue_dwrr_any = 1'b0;
     queue_positive_any = 1'b0;
     queue_boost_any = 1'b0;
     for (int q = 0; q < NUM_PRIOS; q++) begin
@@ -164,6 +166,7 @@ module bv_sched_arb_checker (
         queue_strict_top = QUEUE_W'(q);
       end
       if (chosen_eligible[q] && !cfg_queue_strict[q]) begin
+        queue_dwrr_any = 1'b1;
         if (queue_deficit[q] > 0) queue_positive_any = 1'b1;
         if (queue_deficit[q] + queue_quantum[q] > 0) queue_boost_any = 1'b1;
       end
@@ -595,6 +598,44 @@ module bv_sched_arb_checker (
         queue_floor_ok,
         node_floor_ok
     );
+
+  // cover points of the test plan
+  logic list_filled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_filled <= 1'b0;
+    end else if (arb_outstanding == OUT_DEPTH) begin
+      list_filled <= 1'b1;
+    end
+  end
+
+  c_outstanding_full :
+  cover property (@(posedge clk) disable iff (!rst_n) arb_outstanding == OUT_DEPTH);
+
+  c_outstanding_drained :
+  cover property (@(posedge clk) disable iff (!rst_n) list_filled && arb_outstanding == 0);
+
+  c_refill_node :
+  cover property (@(posedge clk) disable iff (!rst_n) node_refill && node_boost_any);
+
+  c_refill_queue :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_refill && queue_boost_any);
+
+  c_fallback_node :
+  cover property (@(posedge clk) disable iff (!rst_n) node_refill && !node_boost_any);
+
+  c_fallback_queue :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_refill && !queue_boost_any);
+
+  c_rpt_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && arb_outstanding != 0 && rpt_len == 0);
+
+  c_rpt_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && arb_outstanding == 0);
+
+  c_strict_beside_dwrr :
+  cover property (@(posedge clk) disable iff (!rst_n) arb_pick_valid && queue_strict_any && queue_dwrr_any);
 
 endmodule
 
