@@ -648,7 +648,9 @@ returns ``0xFFFFFFFF`` and clears the events up to its cut, of which those past
 ``0xFFFFFFFF`` are lost. The events of
 batch ``n`` are counted from cycle ``n + 4`` on, with the live counters, except
 its marks, which are decided with the responses and counted from cycle
-``n + 6`` on. A read after 8 idle cycles therefore returns every event so far.
+``n + 6`` on, and a cycle ``t`` with ``X`` set is counted in ``G_XOFF_CYCLES``
+from cycle ``t + 1`` on. A read after 8 idle cycles therefore returns every
+event so far.
 
 Configuration and commit
 ------------------------
