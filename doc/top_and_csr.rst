@@ -15,8 +15,9 @@ Reset
 ~~~~~
 
 ``rst_core_n`` is synchronized by bv_rst_sync. Assertion is asynchronous, and
-release reaches the core two edges after ``rst_core_n`` rises. The internal
-reset ``rst_n`` feeds every unit.
+release reaches the core two edges after ``rst_core_n`` rises, or three when
+that rise falls within the setup and hold window of the first of these edges.
+The internal reset ``rst_n`` feeds every unit.
 
 After release, bv_stat sweeps its bank and then raises ``stat_init_done``. Until
 then every request ready, every verdict and response valid, every
