@@ -580,7 +580,7 @@ Assertions
    * - ``bv_stat_checker``
      - bank words
      - a word changes only at an edge that ends a cycle with a bank write to
-       it, in the flop and the macro build of the bank
+       it, in the flop and the array build of the bank
    * - ``bv_stat_checker``
      - request handshake
      - ``csr_stat_req`` and ``csr_stat_index`` hold until the acknowledge and

@@ -222,8 +222,8 @@ script.
 The proof has the following limits:
 
 - It covers the formal size only. A build whose statistics bank exceeds 4,096
-  bits maps the bank to a RAM macro, whose words are not behind gates, and no
-  such build is elaborated here.
+  bits builds the bank as a plain array, whose words are not behind gates, and
+  no such build is elaborated here.
 - It works on the model with one clock, where the enable is the value in the
   cycle that ends at the edge. That the enable settles before the edge reaches
   the gate is a timing check, and the ``ICGx1_ASAP7_75t_R`` cell used under

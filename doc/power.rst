@@ -339,8 +339,10 @@ Enable terms inside bv_ram_1r1w
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An array of at most 4,096 bits is built from flops. Each word sits behind its
-own gate, so a write clocks only the word it lands on. A larger array is left
-to the synthesis flow as a RAM macro, and only its read register is gated.
+own gate, so a write clocks only the word it lands on. A larger array is a
+plain behavioural array on ``clk``, to be replaced by a RAM macro that the
+integrator supplies (the delivered flow has none and stops at it), and only
+its read register is gated.
 
 .. list-table::
    :header-rows: 1
@@ -624,7 +626,8 @@ Measurement. A dash marks a group that a build does not have.
 
 The builds have 2, 1, 4 and 8 ports, 4, 4, 32 and 64 groups and queues, and 16,
 16, 128 and 256 statistics entries. The bank of the all-maximum build holds
-8,192 bits and is a RAM macro, which the flop table lists but does not count.
+8,192 bits in a plain array, for a RAM macro that the integrator supplies,
+which the flop table lists but does not count.
 
 The following registers stay on ``clk``.
 
@@ -818,7 +821,8 @@ and a gate on any other clock also fails the tool. bv_ram_1r1w builds an array
 of at most 4,096 bits from one register per word, so the table lists every word
 under its own gate. Any other array of that size counts as flops of the gate in
 front of its clock, as the synthesis flow builds it from flops. A larger array
-is a RAM macro and is listed but not counted. The table also names the net to
+is a plain array, for a RAM macro that the integrator supplies, and is listed
+(as ``RAM macro``) but not counted. The table also names the net to
 read for each enable, the widest vector that carries it.
 
 .. code-block:: text
@@ -988,8 +992,8 @@ With ``CG_FORCE`` set, every output of bv_top was the same in every cycle as
 with the gates working, in all 22,451 cycles of the default run
 (``test_cg_force``). The all-maximum build, measured in the same run, has
 20,206 flops with a mean of 1.95%, a 99th percentile of 4.83% and a worst
-cycle of 8.07% for the ``bv_top`` scope. Its statistics bank is a RAM macro
-and is not counted.
+cycle of 8.07% for the ``bv_top`` scope. Its 8,192-bit statistics bank, a
+plain array for a RAM macro that the integrator supplies, is not counted.
 
 Most enabled flops of bv_commit are lane stages, whose gates are open in about
 one cycle of ten at this load. The all-minimum build has only four groups and

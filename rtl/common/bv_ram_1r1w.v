@@ -14,7 +14,7 @@ module bv_ram_1r1w (
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  // larger arrays are mapped to a RAM macro by the synthesis flow
+  // an array above FLOP_BITS is a plain array, for a RAM macro the integrator supplies
   localparam FLOP_BITS = 4096;
 
   input clk;
