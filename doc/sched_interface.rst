@@ -425,10 +425,12 @@ Reset
 -----
 
 While ``rst_core_n`` is low and until the reset synchronizer has released
-the logic, every input ready, ``pready`` and ``grant_valid`` are low. Every
+the logic, every input ready, ``pready`` and ``grant_valid`` are low. When
+``rst_core_n`` rises clear of the recovery and removal window of an edge, every
 enqueue, report and PFC ready rises at the third rising edge of ``clk_core``
-after ``rst_core_n`` rises and stays high until the next reset. An APB access
-pending during reset completes after it.
+after it. A rise inside the window of edge ``t`` may be taken at edge ``t`` or
+``t + 1``, so the readies rise at edge ``t + 2`` or ``t + 3``. They stay high
+until the next reset. An APB access pending during reset completes after it.
 
 Reset loads every register with its reset value, every packet count, deficit,
 outstanding count, token count and accumulator with zero, every pointer with

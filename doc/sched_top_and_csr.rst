@@ -17,16 +17,18 @@ Reset and ready
 ~~~~~~~~~~~~~~~
 
 ``rst_core_n`` is synchronized by bv_rst_sync (``u_rst_sync``). Assertion is
-asynchronous, and release reaches the internal reset ``rst_n`` two edges after
-``rst_core_n`` rises. ``rst_n`` feeds every unit.
+asynchronous. A rise of ``rst_core_n`` clear of the recovery and removal window
+of an edge reaches the internal reset ``rst_n`` at the second edge after it. A
+rise inside the window of edge ``t`` may be taken at edge ``t`` or ``t + 1``, so
+``rst_n`` rises at edge ``t + 1`` or ``t + 2``. ``rst_n`` feeds every unit.
 
 A single flop, ``top_ready``, is cleared by ``rst_n`` and set at the first edge
 at which ``rst_n`` is high. It drives ``enq0_ready``, ``enq1_ready``, every bit
-of ``rpt_ready`` and every bit of ``rxpfc_ready``, so these rise at the third
-edge after ``rst_core_n`` rises and stay high until the next reset. Every input
-valid is ANDed with ``top_ready`` before it reaches a unit, so the units see a
-transfer exactly when the port shows one. ``grant_ready`` goes to the arbiters
-unqualified, because ``grant_valid`` is already low in reset.
+of ``rpt_ready`` and every bit of ``rxpfc_ready``, so these rise one edge after
+``rst_n`` and stay high until the next reset. Every input valid is ANDed with
+``top_ready`` before it reaches a unit, so the units see a transfer exactly
+when the port shows one. ``grant_ready`` goes to the arbiters unqualified,
+because ``grant_valid`` is already low in reset.
 
 The two enqueue lanes are packed lane 0 first for bv_sched_backlog. The arbiter
 of port ``p`` takes the ``p``-th slice of every per-port, per-node and per-queue
@@ -236,8 +238,9 @@ Assertions
 
 Two bound checkers watch the block and the top level once reset has been
 applied. At the top level, readies, ``pready`` and ``grant_valid`` are low in
-reset, every input ready is high from the edge after release on, and a grant
-that is valid and not taken holds its queue. At the register block, ``pready``
+reset, every input ready rises at the third edge after ``rst_core_n`` rises
+(the testbench releases it at a falling edge of ``clk_core``), and a grant that
+is valid and not taken holds its queue. At the register block, ``pready``
 is high only in the second access cycle and for one cycle, ``pslverr`` comes
 only with ``pready``, and a rejected write changes no configuration register,
 clears no error bit and raises no ``csr_pause_clear`` bit.

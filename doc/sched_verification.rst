@@ -117,8 +117,9 @@ in simulation.
        status bit and clears no pause timer
    * - ``bv_sched_top_checker``
      - readies, ``pready`` and grants low in reset; every input ready high
-       from the third edge after ``rst_core_n`` rises, counted from that port;
-       the grant payload holds until taken
+       from the third edge after ``rst_core_n`` rises, counted from that port,
+       which the testbench releases at a falling edge of ``clk_core``; the
+       grant payload holds until taken
    * - ``bv_fifo_checker``
      - the outstanding list of each arbiter never written while full or read
        while empty, and its head held until read
