@@ -190,7 +190,8 @@ levels, with a token bucket per queue and a pause timer per priority.
 - A token bucket per queue in wire bytes (the reported length plus a per-port
   overhead), with 16 fractional bits of rate.
 - Received PFC: a pause timer per port and priority, counted in pause quanta
-  from a fractional tick, and held through a reset of the scheduler.
+  from a fractional tick, and loaded with `0xFFFF` by a reset of the scheduler,
+  so the reset does not cut short a pause received before it.
 - Two enqueue notices per cycle, and every enqueue, report and PFC input ready
   in every cycle outside reset.
 - APB4 registers with `pslverr`, fields locked while their port is enabled,
@@ -223,7 +224,7 @@ unless the row says otherwise.
 | DWRR byte shares, unequal quanta, lengths 64 to 9,216 bytes, reports 1 to 64 cycles late | within 1 percentage point over 100,000 grants a port, at node and queue level | largest error 0.186 points over 100,000 grants on each of 2 ports, with a zero-length report in the run | `test_dwrr_byte_shares` |
 | shaped wire rate at 1%, 10%, 50% and 100% of the port rate, 64-byte frames | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00000 and 1.00001 of the configured rate over 10,090 to 10,319 packets each, all-minimum build | `test_shaped_wire_rate_64_byte` |
 | the same with mixed lengths (64 to 16,383 bytes) | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00001 and 0.99998 over 10,092 to 10,322 packets each, all-minimum build | `test_shaped_wire_rate_mixed` |
-| pause | no pick of a paused priority from the cycle after the frame, a pause lasts its time within one tick, a zero-time frame resumes in the next cycle, a reset keeps a pause | 32, 8 and 64 timed pauses on the default, all-minimum and all-maximum builds, each ending within its tick; zero-time frames and `PAUSE_CLEAR` resume in the next cycle; after a reset in mid-pause every priority resumed exactly when its frame, clear or time said | `test_pause_timing` |
+| pause | no pick of a paused priority from the cycle after the frame, a pause lasts its time within one tick, a zero-time frame resumes in the next cycle, a reset keeps a pause | 32, 8 and 64 timed pauses on the default, all-minimum and all-maximum builds, each ending within its tick; zero-time frames and `PAUSE_CLEAR` resume in the next cycle; after a reset 200 cycles into a 1,000-quantum pause, the priority stayed paused until a zero-time frame or `PAUSE_CLEAR` at least 3,000 cycles later (resuming in the next cycle) or until the `0xFFFF` loaded by the reset ran out (within one tick), while another priority was granted | `test_pause_timing` |
 | strict priority | an eligible strict queue or node never passed over | no violation in 24,968, 5,905 and 24,928 picks on the three builds | `test_strict_priority` |
 | model against the RTL | every grant and status read matching | about 20,000 cycles of random traffic on each of the three builds, every grant, `irq` and read matching | `test_random` |
 | deficit and token bounds | a deficit never above 1,048,575 and held at -2,097,152, tokens never above 1,048,575 bytes and held at -2,097,152 bytes | every floor reached through the ports on the three builds (a queue made a DWRR member, a queue moved to another node and a node made a DWRR member, each with 32 grants of 16,383 bytes outstanding, and shaping switched on under outstanding grants), read back, held and recovered under traffic; a deficit and a bucket of exactly 1,048,575 bytes; the upper bounds proven (below) | `test_sched_bounds`, `make formal` |
