@@ -373,6 +373,12 @@ the burst at the next edge. With shaping off, the tokens hold still, reports do
 not charge them and the queue always conforms. Rates are in wire bytes, so 37.5
 bytes per cycle (``0x258000``) is the full rate of 100 Gb/s at 333.33 MHz.
 
+A grant is charged only at its report, so tokens above ``B`` are lost also while
+grants wait for their reports. A backlogged queue is sent at its configured rate
+when ``B`` is at least ``(n + 2) * r``, where ``n`` is the longest time in cycles
+that a grant of the queue is outstanding (65 for a grant taken at the next edge
+and reported 64 cycles later), and a smaller burst can send less.
+
 Tokens never exceed the largest burst, 1,048,575 bytes. While shaping stays on,
 they also stay at or above -532,416 bytes, the charge of 32 outstanding grants
 of 16,383 bytes plus an overhead of 255. The floor of -2\ :sup:`21` bytes

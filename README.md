@@ -222,7 +222,7 @@ unless the row says otherwise.
 | work conservation | a grant loaded in every cycle that the throughput rule allows, all ports, 100,000 cycles, random readies | no allowed cycle missed in 106,042 over 99,998 cycles on 4 ports, and no grant loaded where the rule allowed none | `test_work_conservation` |
 | one queue of 64-byte frames, line-rate MAC, reports 64 cycles after the take | line rate | 0.99997 to 1.00004 of line rate (0.446 grants a cycle) on each of 4 ports over 19,999 cycles | `test_line_rate_64_byte_reports_64_late` |
 | DWRR byte shares, unequal quanta, lengths 64 to 9,216 bytes, reports 1 to 64 cycles late | within 1 percentage point over 100,000 grants a port, at node and queue level | largest error 0.186 points over 100,000 grants on each of 2 ports, with a zero-length report in the run | `test_dwrr_byte_shares` |
-| shaped wire rate at 1%, 10%, 50% and 100% of the port rate, 64-byte frames | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00000 and 1.00001 of the configured rate over 10,090 to 10,319 packets each, all-minimum build | `test_shaped_wire_rate_64_byte` |
+| shaped wire rate at 1%, 10%, 50% and 100% of the port rate, 64-byte frames, burst 4,096 bytes, reports 1 to 4 cycles after the take at 1% and 10% and 1 to 64 at 50% and 100% | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00000 and 1.00001 of the configured rate over 10,090 to 10,319 packets each, all-minimum build | `test_shaped_wire_rate_64_byte` |
 | the same with mixed lengths (64 to 16,383 bytes) | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00001 and 0.99998 over 10,092 to 10,322 packets each, all-minimum build | `test_shaped_wire_rate_mixed` |
 | pause | no pick of a paused priority from the cycle after the frame, a pause lasts its time within one tick, a zero-time frame resumes in the next cycle, a reset keeps a pause | 32, 8 and 64 timed pauses on the default, all-minimum and all-maximum builds, each ending within its tick; zero-time frames and `PAUSE_CLEAR` resume in the next cycle; after a reset 200 cycles into a 1,000-quantum pause, the priority stayed paused until a zero-time frame or `PAUSE_CLEAR` at least 3,000 cycles later (resuming in the next cycle) or until the `0xFFFF` loaded by the reset ran out (within one tick), while another priority was granted | `test_pause_timing` |
 | strict priority | an eligible strict queue or node never passed over | no violation in 24,968, 5,905 and 24,928 picks on the three builds | `test_strict_priority` |
