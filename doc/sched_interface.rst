@@ -373,6 +373,12 @@ the burst at the next edge. With shaping off, the tokens hold still, reports do
 not charge them and the queue always conforms. Rates are in wire bytes, so 37.5
 bytes per cycle (``0x258000``) is the full rate of 100 Gb/s at 333.33 MHz.
 
+A grant is charged only at its report, so tokens above ``B`` are lost also while
+grants wait for their reports. A backlogged queue is sent at its configured rate
+when ``B`` is at least ``(n + 2) * r``, where ``n`` is the longest time in cycles
+that a grant of the queue is outstanding (65 for a grant taken at the next edge
+and reported 64 cycles later), and a smaller burst can send less.
+
 Tokens never exceed the largest burst, 1,048,575 bytes. While shaping stays on,
 they also stay at or above -532,416 bytes, the charge of 32 outstanding grants
 of 16,383 bytes plus an overhead of 255. The floor of -2\ :sup:`21` bytes
@@ -425,10 +431,12 @@ Reset
 -----
 
 While ``rst_core_n`` is low and until the reset synchronizer has released
-the logic, every input ready, ``pready`` and ``grant_valid`` are low. Every
+the logic, every input ready, ``pready`` and ``grant_valid`` are low. When
+``rst_core_n`` rises clear of the recovery and removal window of an edge, every
 enqueue, report and PFC ready rises at the third rising edge of ``clk_core``
-after ``rst_core_n`` rises and stays high until the next reset. An APB access
-pending during reset completes after it.
+after it. A rise inside the window of edge ``t`` may be taken at edge ``t`` or
+``t + 1``, so the readies rise at edge ``t + 2`` or ``t + 3``. They stay high
+until the next reset. An APB access pending during reset completes after it.
 
 Reset loads every register with its reset value, every packet count, deficit,
 outstanding count, token count and accumulator with zero, every pointer with
