@@ -156,6 +156,11 @@ async def notice_latency(dut):
          "specification %d)" % ("%d to %d" % (min(latencies), max(latencies)) if latencies else "none",
                                 len(rows), env.ports, env.prios, LATENCY_LIMIT, LATENCY_EXACT))
     expect(failures, not missing, "no grant within 12 cycles of the notices at (edge, port, queue) %s" % missing[:8])
+    offered = sum(len(trial) for trial in trials)
+    expect(failures, len(rows) == offered, "%d notices measured, %d offered" % (len(rows), offered))
+    unmeasured = sorted(set((port, queue) for port in range(env.ports) for queue in range(env.prios))
+                        - set((port, queue) for _, port, queue, _ in rows))
+    expect(failures, not unmeasured, "no notice measured on (port, queue) %s" % unmeasured)
     late = [row for row in rows if row[3] is not None and row[3] > LATENCY_LIMIT]
     expect(failures, not late, "grants later than %d cycles, (edge, port, queue, cycles): %s"
            % (LATENCY_LIMIT, late[:8]))
