@@ -195,6 +195,8 @@ async def work_conservation(dut):
         for port, queue in zip(targets.tolist(), queues.tolist()):
             env.notify(port, queue)
         await env.run(phase)
+    # picks are measured in cycles start to stop - 1, where stop is the last cycle the bench has sampled
+    await env.run(start + CONSERVE_CYCLES + 1 - env.cycle)
     stop = env.cycle - 1
 
     timeline = measure.Timeline(env, stop + 1)
@@ -207,7 +209,10 @@ async def work_conservation(dut):
             figures["held_grant"].sum(), figures["full"].sum(), figures["empty"].sum()))
     expect(failures, timeline.mismatched == 0, "taken grants do not match the presented ones in %d places"
            % timeline.mismatched)
+    expect(failures, stop - start >= CONSERVE_CYCLES, "%d cycles measured, %d are needed"
+           % (stop - start, CONSERVE_CYCLES))
     for port in range(ports):
+        expect(failures, figures["allowed"][port] > 0, "port %d: the rule allowed no pick in the run" % port)
         expect(failures, figures["missed"][port] == 0, "port %d made no pick in %d cycles where the rule allowed one"
                % (port, figures["missed"][port]))
         expect(failures, figures["unallowed"][port] == 0, "port %d loaded a grant in %d cycles where the rule "
