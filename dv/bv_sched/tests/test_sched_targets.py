@@ -253,6 +253,7 @@ async def line_rate_64(dut):
     timeline = measure.Timeline(env, stop)
     failures = []
     ratios = []
+    shortfalls = []
     for port in range(ports):
         rate, grants = measure.grant_rate([edge for edge, _, _ in env.taken[port]], start, stop)
         ratios.append(rate / LINE_RATE if rate else 0.0)
@@ -260,8 +261,14 @@ async def line_rate_64(dut):
                "port %d queue %d ran empty, so the test did not hold it backlogged" % (port, queues[port]))
         expect(failures, rate is not None and abs(rate / LINE_RATE - 1) <= RATE_LIMIT,
                "port %d: %s grants a cycle over %d grants, line rate %.6f" % (port, rate, grants, LINE_RATE))
+        # the MAC's credit at either end of the window is worth up to one grant
+        short = LINE_RATE * (stop - start) - grants
+        shortfalls.append(short)
+        expect(failures, short <= 2, "port %d: %d grants taken in %d cycles, %.1f short of line rate"
+               % (port, grants, stop - start, short))
     note("64-byte grants at %.5f to %.5f of line rate (%.6f a cycle) over %d cycles on %d ports, reports 64 "
-         "cycles after the take" % (min(ratios), max(ratios), LINE_RATE, stop - start, ports))
+         "cycles after the take, at most %.2f grants short of line rate over the window"
+         % (min(ratios), max(ratios), LINE_RATE, stop - start, ports, max(shortfalls)))
     conclude(env, failures)
 
 
