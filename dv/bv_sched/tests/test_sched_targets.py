@@ -370,13 +370,20 @@ async def dwrr_byte_shares(dut):
         expect(failures, not empty, "port %d queues %s ran empty, so the test did not hold them backlogged"
                % (port, empty))
         windows = [("all", env.taken[port][:SHARE_GRANTS])]
+        expect(failures, len(windows[0][1]) == SHARE_GRANTS, "port %d: %d grants taken, %d are needed"
+               % (port, len(windows[0][1]), SHARE_GRANTS))
         if port == ZERO_PORT and zero_reports:
             zero_edge = zero_reports[0]
             after = [grant for grant in env.taken[port] if grant[0] > zero_edge]
             windows.append(("after the zero-length report", after))
         for name, taken in windows:
-            for kind, index, seen, quantum in measure.byte_shares(taken, layout.queue_node, layout.queue_quantum,
-                                                                   layout.node_quantum, range(env.prios), nodes):
+            measured = measure.byte_shares(taken, layout.queue_node, layout.queue_quantum, layout.node_quantum,
+                                           range(env.prios), nodes)
+            kinds = [kind for kind, _, _, _ in measured]
+            expect(failures, kinds.count("queue") == env.prios and kinds.count("node") == len(nodes),
+                   "port %d, %s grants: shares of %d queues and %d nodes, %d and %d expected"
+                   % (port, name, kinds.count("queue"), kinds.count("node"), env.prios, len(nodes)))
+            for kind, index, seen, quantum in measured:
                 error = abs(seen - quantum)
                 worst = max(worst, error)
                 lines.append("port %d %s %s %d: %.3f%% of bytes, quantum share %.3f%%" % (port, name, kind, index,
