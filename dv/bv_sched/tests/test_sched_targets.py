@@ -570,7 +570,7 @@ async def send_frame(env, port, queue, time):
     return env.pfc_sent[port][-1][0]
 
 
-async def pause_cases(env, port, paused, other, failures, margins):
+async def pause_cases(env, port, paused, other, failures, margins, frames):
     """Timed pauses, a zero-time frame and a PAUSE_CLEAR write on one port with paused strict and other DWRR."""
     incr = INCR_RESET
     for time, wanted in PAUSE_CASES:
@@ -583,6 +583,7 @@ async def pause_cases(env, port, paused, other, failures, margins):
         await env.until(lambda: len(grants_between(env, port, paused, mark, env.cycle)) >= 3, 60,
                         "grants of the queue to pause")
         edge = await send_frame(env, port, paused, time)
+        frames.append((port, paused, edge))
         low, high = measure.pause_window(time, incr)
         await env.until(lambda: first_grant(env, port, paused, edge) is not None, high + 80,
                         "the paused queue to come back")
@@ -602,6 +603,7 @@ async def pause_cases(env, port, paused, other, failures, margins):
         await env.until(lambda: len(grants_between(env, port, paused, mark, env.cycle)) >= 3, 60,
                         "grants of the queue to pause")
         edge = await send_frame(env, port, paused, LONG_PAUSE)
+        frames.append((port, paused, edge))
         await env.run(30)
         if ending == "frame":
             end = await send_frame(env, port, paused, 0)
@@ -700,8 +702,16 @@ async def pause_timing(dut):
     await bring_up(env, layouts)
     failures = []
     margins = []
+    frames = []
     for port in range(ports):
-        await pause_cases(env, port, pause_queue(env, port), other_queue(env, port), failures, margins)
+        await pause_cases(env, port, pause_queue(env, port), other_queue(env, port), failures, margins, frames)
+
+    # a queue with no packets as its frame lands shows nothing about the cycles after the frame
+    timeline = measure.Timeline(env, env.cycle - 1)
+    backlogs = [int(timeline.counts[edge, port, queue]) for port, queue, edge in frames]
+    empty = [(port, edge) for (port, _, edge), backlog in zip(frames, backlogs) if backlog == 0]
+    expect(failures, frames and not empty, "paused queue empty in the cycle of its frame, (port, edge): %s"
+           % empty[:8])
 
     figures = []
     order = ["frame", "clear", "time"]
@@ -711,9 +721,10 @@ async def pause_timing(dut):
         await reset_in_pause(env, list(range(ports)), endings, failures, figures)
 
     note("pause: %d timed pauses resumed within their one-tick windows with margins down to %d cycles; zero-time "
-         "frames and PAUSE_CLEAR resume in the next cycle; after a reset in mid-pause, resume offsets against the "
-         "specification %s" % (len(margins), min(min(pair) for pair in margins) if margins else -1,
-                               ", ".join(figures)))
+         "frames and PAUSE_CLEAR resume in the next cycle; paused queues held %s packets as their frames landed; "
+         "after a reset in mid-pause, resume offsets against the specification %s"
+         % (len(margins), min(min(pair) for pair in margins) if margins else -1,
+            "%d to %d" % (min(backlogs), max(backlogs)) if backlogs else "no", ", ".join(figures)))
     conclude(env, failures)
 
 
