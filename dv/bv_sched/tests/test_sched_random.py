@@ -244,6 +244,7 @@ async def random_traffic(env, rng):
                  sum(len(frames) for frames in env.pfc_sent), env.cycle)
     env.expect(reset_done, "the reset under traffic did not run")
     env.expect(taken > 1000, "only %d grants taken" % taken)
+    env.expect(env.reads_compared > 0, "no register read was compared with the model")
 
 
 @cocotb.test()
