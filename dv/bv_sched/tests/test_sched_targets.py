@@ -156,6 +156,11 @@ async def notice_latency(dut):
          "specification %d)" % ("%d to %d" % (min(latencies), max(latencies)) if latencies else "none",
                                 len(rows), env.ports, env.prios, LATENCY_LIMIT, LATENCY_EXACT))
     expect(failures, not missing, "no grant within 12 cycles of the notices at (edge, port, queue) %s" % missing[:8])
+    offered = sum(len(trial) for trial in trials)
+    expect(failures, len(rows) == offered, "%d notices measured, %d offered" % (len(rows), offered))
+    unmeasured = sorted(set((port, queue) for port in range(env.ports) for queue in range(env.prios))
+                        - set((port, queue) for _, port, queue, _ in rows))
+    expect(failures, not unmeasured, "no notice measured on (port, queue) %s" % unmeasured)
     late = [row for row in rows if row[3] is not None and row[3] > LATENCY_LIMIT]
     expect(failures, not late, "grants later than %d cycles, (edge, port, queue, cycles): %s"
            % (LATENCY_LIMIT, late[:8]))
@@ -190,6 +195,8 @@ async def work_conservation(dut):
         for port, queue in zip(targets.tolist(), queues.tolist()):
             env.notify(port, queue)
         await env.run(phase)
+    # picks are measured in cycles start to stop - 1, where stop is the last cycle the bench has sampled
+    await env.run(start + CONSERVE_CYCLES + 1 - env.cycle)
     stop = env.cycle - 1
 
     timeline = measure.Timeline(env, stop + 1)
@@ -202,7 +209,10 @@ async def work_conservation(dut):
             figures["held_grant"].sum(), figures["full"].sum(), figures["empty"].sum()))
     expect(failures, timeline.mismatched == 0, "taken grants do not match the presented ones in %d places"
            % timeline.mismatched)
+    expect(failures, stop - start >= CONSERVE_CYCLES, "%d cycles measured, %d are needed"
+           % (stop - start, CONSERVE_CYCLES))
     for port in range(ports):
+        expect(failures, figures["allowed"][port] > 0, "port %d: the rule allowed no pick in the run" % port)
         expect(failures, figures["missed"][port] == 0, "port %d made no pick in %d cycles where the rule allowed one"
                % (port, figures["missed"][port]))
         expect(failures, figures["unallowed"][port] == 0, "port %d loaded a grant in %d cycles where the rule "
@@ -243,6 +253,7 @@ async def line_rate_64(dut):
     timeline = measure.Timeline(env, stop)
     failures = []
     ratios = []
+    shortfalls = []
     for port in range(ports):
         rate, grants = measure.grant_rate([edge for edge, _, _ in env.taken[port]], start, stop)
         ratios.append(rate / LINE_RATE if rate else 0.0)
@@ -250,8 +261,14 @@ async def line_rate_64(dut):
                "port %d queue %d ran empty, so the test did not hold it backlogged" % (port, queues[port]))
         expect(failures, rate is not None and abs(rate / LINE_RATE - 1) <= RATE_LIMIT,
                "port %d: %s grants a cycle over %d grants, line rate %.6f" % (port, rate, grants, LINE_RATE))
+        # the MAC's credit at either end of the window is worth up to one grant
+        short = LINE_RATE * (stop - start) - grants
+        shortfalls.append(short)
+        expect(failures, short <= 2, "port %d: %d grants taken in %d cycles, %.1f short of line rate"
+               % (port, grants, stop - start, short))
     note("64-byte grants at %.5f to %.5f of line rate (%.6f a cycle) over %d cycles on %d ports, reports 64 "
-         "cycles after the take" % (min(ratios), max(ratios), LINE_RATE, stop - start, ports))
+         "cycles after the take, at most %.2f grants short of line rate over the window"
+         % (min(ratios), max(ratios), LINE_RATE, stop - start, ports, max(shortfalls)))
     conclude(env, failures)
 
 
@@ -353,13 +370,20 @@ async def dwrr_byte_shares(dut):
         expect(failures, not empty, "port %d queues %s ran empty, so the test did not hold them backlogged"
                % (port, empty))
         windows = [("all", env.taken[port][:SHARE_GRANTS])]
+        expect(failures, len(windows[0][1]) == SHARE_GRANTS, "port %d: %d grants taken, %d are needed"
+               % (port, len(windows[0][1]), SHARE_GRANTS))
         if port == ZERO_PORT and zero_reports:
             zero_edge = zero_reports[0]
             after = [grant for grant in env.taken[port] if grant[0] > zero_edge]
             windows.append(("after the zero-length report", after))
         for name, taken in windows:
-            for kind, index, seen, quantum in measure.byte_shares(taken, layout.queue_node, layout.queue_quantum,
-                                                                   layout.node_quantum, range(env.prios), nodes):
+            measured = measure.byte_shares(taken, layout.queue_node, layout.queue_quantum, layout.node_quantum,
+                                           range(env.prios), nodes)
+            kinds = [kind for kind, _, _, _ in measured]
+            expect(failures, kinds.count("queue") == env.prios and kinds.count("node") == len(nodes),
+                   "port %d, %s grants: shares of %d queues and %d nodes, %d and %d expected"
+                   % (port, name, kinds.count("queue"), kinds.count("node"), env.prios, len(nodes)))
+            for kind, index, seen, quantum in measured:
                 error = abs(seen - quantum)
                 worst = max(worst, error)
                 lines.append("port %d %s %s %d: %.3f%% of bytes, quantum share %.3f%%" % (port, name, kind, index,
@@ -546,7 +570,7 @@ async def send_frame(env, port, queue, time):
     return env.pfc_sent[port][-1][0]
 
 
-async def pause_cases(env, port, paused, other, failures, margins):
+async def pause_cases(env, port, paused, other, failures, margins, frames):
     """Timed pauses, a zero-time frame and a PAUSE_CLEAR write on one port with paused strict and other DWRR."""
     incr = INCR_RESET
     for time, wanted in PAUSE_CASES:
@@ -559,6 +583,7 @@ async def pause_cases(env, port, paused, other, failures, margins):
         await env.until(lambda: len(grants_between(env, port, paused, mark, env.cycle)) >= 3, 60,
                         "grants of the queue to pause")
         edge = await send_frame(env, port, paused, time)
+        frames.append((port, paused, edge))
         low, high = measure.pause_window(time, incr)
         await env.until(lambda: first_grant(env, port, paused, edge) is not None, high + 80,
                         "the paused queue to come back")
@@ -578,6 +603,7 @@ async def pause_cases(env, port, paused, other, failures, margins):
         await env.until(lambda: len(grants_between(env, port, paused, mark, env.cycle)) >= 3, 60,
                         "grants of the queue to pause")
         edge = await send_frame(env, port, paused, LONG_PAUSE)
+        frames.append((port, paused, edge))
         await env.run(30)
         if ending == "frame":
             end = await send_frame(env, port, paused, 0)
@@ -676,8 +702,16 @@ async def pause_timing(dut):
     await bring_up(env, layouts)
     failures = []
     margins = []
+    frames = []
     for port in range(ports):
-        await pause_cases(env, port, pause_queue(env, port), other_queue(env, port), failures, margins)
+        await pause_cases(env, port, pause_queue(env, port), other_queue(env, port), failures, margins, frames)
+
+    # a queue with no packets as its frame lands shows nothing about the cycles after the frame
+    timeline = measure.Timeline(env, env.cycle - 1)
+    backlogs = [int(timeline.counts[edge, port, queue]) for port, queue, edge in frames]
+    empty = [(port, edge) for (port, _, edge), backlog in zip(frames, backlogs) if backlog == 0]
+    expect(failures, frames and not empty, "paused queue empty in the cycle of its frame, (port, edge): %s"
+           % empty[:8])
 
     figures = []
     order = ["frame", "clear", "time"]
@@ -687,9 +721,10 @@ async def pause_timing(dut):
         await reset_in_pause(env, list(range(ports)), endings, failures, figures)
 
     note("pause: %d timed pauses resumed within their one-tick windows with margins down to %d cycles; zero-time "
-         "frames and PAUSE_CLEAR resume in the next cycle; after a reset in mid-pause, resume offsets against the "
-         "specification %s" % (len(margins), min(min(pair) for pair in margins) if margins else -1,
-                               ", ".join(figures)))
+         "frames and PAUSE_CLEAR resume in the next cycle; paused queues held %s packets as their frames landed; "
+         "after a reset in mid-pause, resume offsets against the specification %s"
+         % (len(margins), min(min(pair) for pair in margins) if margins else -1,
+            "%d to %d" % (min(backlogs), max(backlogs)) if backlogs else "no", ", ".join(figures)))
     conclude(env, failures)
 
 
