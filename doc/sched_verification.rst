@@ -166,8 +166,9 @@ Tests
        32 outstanding grants of 16,383 bytes reported after a queue became a
        DWRR member, after a queue moved to another node, after a node became
        a DWRR member and after shaping was switched on, each read back and
-       then recovered under traffic, and a deficit and a bucket of exactly
-       1,048,575 bytes
+       held, the queue floor and the moved queue's node floor then recovered
+       under traffic and the token floor refilled, and a deficit and a bucket
+       of exactly 1,048,575 bytes
    * - ``test_sched_scenarios``
      - as listed in the file
      - refill picks at both levels, fallback picks, two notices meeting a

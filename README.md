@@ -226,15 +226,15 @@ unless the row says otherwise.
 | Result | Target | Measured | Test or target |
 |---|---|---|---|
 | notice to presented grant, idle enabled port | at most 3 cycles | 1 cycle for every notice, on every port and queue of the three builds (48, 4 and 96 notices) | `test_notice_to_grant_latency` |
-| work conservation | a grant loaded in every cycle that the throughput rule allows, all ports, 100,000 cycles, random readies | no allowed cycle missed in 106,042 over 99,998 cycles on 4 ports, and no grant loaded where the rule allowed none | `test_work_conservation` |
-| one queue of 64-byte frames, line-rate MAC, reports 64 cycles after the take | line rate | 0.99997 to 1.00004 of line rate (0.446 grants a cycle) on each of 4 ports over 19,999 cycles | `test_line_rate_64_byte_reports_64_late` |
+| work conservation | a grant loaded in every cycle that the throughput rule allows, all ports, 100,000 cycles, random readies | no allowed cycle missed in 106,044 over 100,000 cycles on 4 ports, grant readies random on three of them and always high on the fourth, and no grant loaded where the rule allowed none | `test_work_conservation` |
+| one queue of 64-byte frames, line-rate MAC, reports 64 cycles after the take | line rate | 0.99997 to 1.00004 of line rate (0.446 grants a cycle) on each of 4 ports over 19,999 cycles, and no port more than 0.12 grants short of line rate over the window | `test_line_rate_64_byte_reports_64_late` |
 | DWRR byte shares, unequal quanta, lengths 64 to 9,216 bytes, reports 1 to 64 cycles late | within 1 percentage point over 100,000 grants a port, at node and queue level | largest error 0.186 points over 100,000 grants on each of 2 ports, with a zero-length report in the run | `test_dwrr_byte_shares` |
 | shaped wire rate at 1%, 10%, 50% and 100% of the port rate, 64-byte frames, burst 4,096 bytes, reports 1 to 4 cycles after the take at 1% and 10% and 1 to 64 at 50% and 100% | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00000 and 1.00001 of the configured rate over 10,090 to 10,319 packets each, all-minimum build | `test_shaped_wire_rate_64_byte` |
 | the same with mixed lengths (64 to 16,383 bytes) | within 1% over 10,000 packets | 1.00000, 1.00000, 1.00001 and 0.99998 over 10,092 to 10,322 packets each, all-minimum build | `test_shaped_wire_rate_mixed` |
-| pause | no pick of a paused priority from the cycle after the frame, a pause lasts its time within one tick, a zero-time frame resumes in the next cycle, a reset keeps a pause | 32, 8 and 64 timed pauses on the default, all-minimum and all-maximum builds, each ending within its tick; zero-time frames and `PAUSE_CLEAR` resume in the next cycle; after a reset 200 cycles into a 1,000-quantum pause, the priority stayed paused until a zero-time frame or `PAUSE_CLEAR` at least 3,000 cycles later (resuming in the next cycle) or until the `0xFFFF` loaded by the reset ran out (within one tick), while another priority was granted | `test_pause_timing` |
+| pause | no pick of a paused priority from the cycle after the frame, a pause lasts its time within one tick, a zero-time frame resumes in the next cycle, a reset keeps a pause | 32, 8 and 64 timed pauses on the default, all-minimum and all-maximum builds, each ending within its tick; zero-time frames and `PAUSE_CLEAR` resume in the next cycle; after a reset 200 cycles into a 1,000-quantum pause, the priority stayed paused until a zero-time frame or `PAUSE_CLEAR` at least 3,000 cycles later (resuming in the next cycle) or, with `PAUSE_INCR` raised to `0xFFFF`, until the `0xFFFF` loaded by the reset ran out (within one tick), while another priority was granted | `test_pause_timing` |
 | strict priority | an eligible strict queue or node never passed over | no violation in 24,968, 5,905 and 24,928 picks on the three builds | `test_strict_priority` |
 | model against the RTL | every grant and status read matching | about 20,000 cycles of random traffic on each of the three builds, every grant, `irq` and read matching | `test_random` |
-| deficit and token bounds | a deficit never above 1,048,575 and held at -2,097,152, tokens never above 1,048,575 bytes and held at -2,097,152 bytes | every floor reached through the ports on the three builds (a queue made a DWRR member, a queue moved to another node and a node made a DWRR member, each with 32 grants of 16,383 bytes outstanding, and shaping switched on under outstanding grants), read back, held and recovered under traffic; a deficit and a bucket of exactly 1,048,575 bytes; the upper bounds proven (below) | `test_sched_bounds`, `make formal` |
+| deficit and token bounds | a deficit never above 1,048,575 and held at -2,097,152, tokens never above 1,048,575 bytes and held at -2,097,152 bytes | every floor reached through the ports on the three builds (a queue made a DWRR member, a queue moved to another node and a node made a DWRR member, each with 32 grants of 16,383 bytes outstanding, and shaping switched on under outstanding grants), read back and held; the queue floor and the moved queue's node floor recovered under traffic and the token floor refilled, while the node made a DWRR member was not run on after its floor; a deficit and a bucket of exactly 1,048,575 bytes; the upper bounds proven (below) | `test_sched_bounds`, `make formal` |
 | line and branch coverage of bv_sched's RTL | 90% each, every cover point hit | counted by `verilator_coverage` from the first reset release over the three builds: 100% of line points (195 of 195) and of branch points (344 of 344), all 25 cover points hit on every build that must hit them, one exclusion (a loop that has no iteration at eight priorities) | `make coverage` |
 | formal proofs, 2 ports and 4 queues | eligibility of every pick, counts, work conservation, strict order, pause, the outstanding list, deficit and token bounds | 10 tasks pass in 61 s of the formal run, 9 of them proofs without a bound and one a cover task that reaches every case of the arbiter from reset within 36 steps: at the arbiter alone, a pick names only an eligible queue of the picked node, work conservation, strict order at both levels and the refill rule (`bv_sched_arb.pick`), the outstanding list never overflows, its count equals its entries and a report charges the oldest grant (`list`), every deficit at most 1,048,575 with the update rule and its floor (`deficit`), each by k-induction; at the top level, every pick's queue non-empty, unpaused, conforming and on an enabled port, and a frame binding from the next cycle (`bv_sched_top.picks`); counts equal accepted notices less picks (`bv_sched_backlog`, abc pdr), timers as the specification gives them (`bv_sched_pause`, abc pdr) and tokens never above the largest burst (`bv_sched_shaper`) | `make formal` |
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand and all are killed by their tests, none waived; 4 rows of the first draw did not build, and 2 left when their lines were removed | `make mutants` |
