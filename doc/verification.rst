@@ -1173,19 +1173,22 @@ checks that every counter is zero and reads every statistic.
        test, because nothing after it can be compared.
    * - verdicts and responses
      - tag, admit and reason, or tag, mark and error, in request order per
-       lane, at least 5 and 7 cycles after acceptance
+       lane, exactly 5 and 7 cycles after acceptance (at most 6 to the verdict
+       is required)
    * - PFC
      - valid and class enables in every cycle, quanta where a class is enabled
    * - traffic
-     - two enqueues and two releases accepted in every cycle of the window,
-       every release of stored cells answered without an error, same-queue
-       pairs in more than half of the batches, and at least one admit, drop,
-       mark, lossless enqueue and PFC request
+     - two enqueues and two releases accepted in every cycle of a window of
+       at least 200,000 cycles, every release of stored cells answered
+       without an error, same-queue pairs in more than half of the batches,
+       at least one batch with all four requests on one group and queue, and
+       at least one admit, drop, mark, lossless enqueue and PFC request
    * - end of test
      - every counter zero, conservation, and the reads of every statistic
        adding up to the model's totals
 
-``BV_FULL_RATE_CYCLES`` overrides the length of the window for a quick run.
+``BV_FULL_RATE_CYCLES`` overrides the length of the window for a quick run,
+which then fails on the length of its window.
 
 .. list-table:: Full-rate test, seed 901
    :header-rows: 1

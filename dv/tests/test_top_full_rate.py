@@ -13,6 +13,7 @@ from tb.scoreboard import ERROR_REASONS, RESPONSE_MIN, VERDICT_MIN
 from tb.traffic import Packet
 
 FULL_RATE_CYCLES = 200000
+VERDICT_LIMIT = 6
 WARMUP = 32
 TAIL = 24
 BLOCK = 2000
@@ -158,7 +159,7 @@ class FullRate:
         self.planned = None
         self.finished = False
         self.broken = False
-        self.counts = {"batches": 0, "one_counter": 0, "same_queue": 0, "spread": 0, "fallback": 0,
+        self.counts = {"batches": 0, "one_counter": 0, "same_queue": 0, "spread": 0, "one_flow": 0, "fallback": 0,
                        "enqueues": 0, "admits": 0, "drops": 0, "lossless_enqueues": 0, "releases": 0,
                        "marks": 0, "release_errors": 0, "pfc_cycles": 0, "ready_low": 0}
         self.latency = {"vrd": [1 << 30, 0], "rsp": [1 << 30, 0]}
@@ -392,6 +393,9 @@ class FullRate:
                 enq, rel = [None, None], [None, None]
             enq_ops = (enq[0][0] if enq[0] else None, enq[1][0] if enq[1] else None)
             verdicts, responses = model.step(edge, enq=enq_ops, rel=tuple(rel), pfc_ready=self.pfc_mask)
+            ops = enq_ops + tuple(rel)
+            if None not in ops and len({(op.in_port, op.prio, op.out_port, op.queue) for op in ops}) == 1:
+                counts["one_flow"] += 1
             values = [None, None, None, None]
             for lane in (0, 1):
                 if enq[lane] is not None:
@@ -532,6 +536,16 @@ async def full_rate(env, cycles=FULL_RATE_CYCLES):
         env.check(counts[name] > 0, "the window had no %s" % name.replace("_", " "))
     env.check(counts["one_counter"] + counts["same_queue"] > window // 2,
               "same-queue pairs in only %d of %d batches" % (counts["one_counter"] + counts["same_queue"], window))
+    env.check(counts["one_flow"] > 0, "no batch had all four requests on one group and queue")
+    env.check(window >= FULL_RATE_CYCLES, "a window of %d cycles, the target needs %d" % (window, FULL_RATE_CYCLES))
+
+    verdict_range, response_range = fast.latency["vrd"], fast.latency["rsp"]
+    env.check(verdict_range[1] <= VERDICT_LIMIT,
+              "request to verdict took up to %d cycles, limit %d" % (verdict_range[1], VERDICT_LIMIT))
+    env.check(verdict_range == [VERDICT_MIN, VERDICT_MIN] and response_range == [RESPONSE_MIN, RESPONSE_MIN],
+              "verdicts came %d to %d and responses %d to %d cycles after their requests with every output "
+              "ready, the specification gives %d and %d"
+              % tuple(verdict_range + response_range + [VERDICT_MIN, RESPONSE_MIN]))
 
     for packet in fast.packets():
         env.buffer.store(packet)
