@@ -205,6 +205,8 @@ async def incast(env):
     env.check(len(latencies) >= 10, "only %d XOFF crossings in the incast" % len(latencies))
     env.check(worst is not None and worst <= XOFF_BOUND,
               "XOFF presented up to %s cycles after the crossing landed, bound %d" % (worst, XOFF_BOUND))
+    unpresented = [(group, landed) for group, landed in zip(groups, monitor.crossing) if landed is not None]
+    env.check(not unpresented, "crossings (group, landing edge) with no XOFF presented by the end: %s" % unpresented)
     env.check(longest >= MAX_FRAME_CYCLES, "no stall of a maximum frame, longest %d cycles" % longest)
     env.check(max(monitor.peak_headroom) > 0, "the incast never reached headroom")
 
