@@ -847,7 +847,10 @@ result.
 
 The tool fails when the mean of the ``bv_top`` scope is above 15%. This scope
 holds every flop of the block, so the flops of a unit without gates count as
-enabled in every cycle. ``--scope`` holds other scopes to the limit instead, and
+enabled in every cycle. The tool also fails when the accepted enqueues per
+lane and cycle differ from the offered load by more than five standard
+deviations of a binomial count, because with every output ready no enqueue
+lane is ever held off. ``--scope`` holds other scopes to the limit instead, and
 ``--worst-limit`` adds a limit on the worst cycle. The mean, the 99th percentile
 and the worst cycle of every scope are printed and added to
 ``build/pwr/enabled_fraction.json``, one entry per build.
@@ -870,7 +873,8 @@ The same measurement runs under ``make test`` from ``dv/tests/test_top_power.py`
      - Checks
    * - ``test_enabled_fraction``
      - default, all-minimum, all-maximum
-     - mean of the ``bv_top`` scope at most 15%
+     - mean of the ``bv_top`` scope at most 15%, and the enqueue lanes
+       carrying the offered load
    * - ``test_cg_force``
      - default
      - every output of bv_top equal in every cycle with ``CG_FORCE`` clear and

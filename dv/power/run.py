@@ -2,6 +2,7 @@
 
 import argparse
 import json
+import math
 import sys
 from pathlib import Path
 
@@ -19,6 +20,7 @@ from tb import runner  # noqa: E402
 FLIST = "rtl/bv.f"
 CHECKERS = "dv/sva"
 LIMIT = 0.15
+LOAD_SIGMAS = 5
 SCOPE = "bv_top"
 SUMMARY = ROOT / "build" / "pwr" / "enabled_fraction.json"
 DEFAULTS = {"seed": 1, "load": 0.1, "cycles": 20000, "stat_every": 1000}
@@ -144,6 +146,16 @@ def record(build_name, result, limit=LIMIT):
 def check(result, scopes=(SCOPE,), limit=LIMIT, worst_limit=None):
     """Failure lines of the scopes held to the limits, empty when all pass."""
     failures = []
+
+    # with every output ready no enqueue is held off, so each enqueue lane carries its offered load within the
+    # binomial spread of its count
+    offered = result["load"]
+    trials = 2 * result["cycles"]
+    carried = result["requests"]["enqueues"] / float(trials)
+    if abs(carried - offered) > LOAD_SIGMAS * math.sqrt(offered * (1 - offered) / trials):
+        failures.append("the enqueue lanes carried %.4f requests per lane and cycle, the offered load is %.2f"
+                        % (carried, offered))
+
     for name in scopes:
         scope = result["scopes"][name]
         if scope["mean"] > limit:
