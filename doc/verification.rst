@@ -1197,6 +1197,9 @@ which then fails on the length of its window.
      - Result
    * - batches by shape
      - 69,850 one counter, 90,194 same queue, 39,988 spread
+   * - batches with all four requests on one group and queue
+     - 29,223 of the 200,000 in the window. A one-counter batch releases
+       from another flow when the drawn one holds no cells old enough.
    * - enqueues
      - 400,064, of which 207,737 lossless, 276,476 admitted
    * - drops

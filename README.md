@@ -83,7 +83,7 @@ by the make target named beside it.
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | request to verdict | at most 6 cycles | 5 cycles, response 7 | `make test` (`test_top_latency`, `test_top_full_rate`) |
-| accepted operations | 2 enqueues and 2 releases per cycle over 200,000 cycles with collisions | 2+2 in every cycle for 200,000 cycles at the top level, 35% of batches with all four on one group and queue, every verdict and response matching the model | `make test` (`test_top_full_rate`) |
+| accepted operations | 2 enqueues and 2 releases per cycle over 200,000 cycles with collisions | 2+2 in every cycle for 200,000 cycles at the top level, 35% of batches drawn with all four on one group and queue and 29,223 (14.6%) with all four there, every verdict and response matching the model | `make test` (`test_top_full_rate`) |
 | lossless drops in a three-to-one incast | 0 | 0 over 528 frames, 41 threshold crossings | `make test` (`test_top_pfc`) |
 | XOFF presented after the crossing update | within 4 cycles | 1 cycle at every crossing | `make test` (`test_top_pfc`) |
 | mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.049 points over the 18 depth points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
