@@ -66,8 +66,9 @@ synth:
 synth-sched:
 	$(SCHED_ENV) syn/run_synth.sh synth sched-default $(PARAMS_default)
 
+# bv_commit alone, with the port budget of a unit
 synth-commit:
-	syn/commit/run.sh
+	syn/run_synth.sh synth default $(PARAMS_default) commit
 
 # the all-minimum netlist of a block from the flow, then Icarus from X and with traffic
 gls:

@@ -137,6 +137,14 @@ EOF
 case $stage in
   synth)
     "${flow[@]}" synth
+
+    # a unit takes the synchronized reset through its rst_n port, which is just as
+    # unbuffered before placement
+    if [ "$unit" = top ]; then
+      reset_source='reset synchronizer' reset_query='[get_cells -quiet u_rst_sync.*]'
+    else
+      reset_source='reset port rst_n' reset_query='[get_ports -quiet rst_n]'
+    fi
     cat > "$reports/synth_report.tcl" << EOF
 source \$::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
@@ -147,18 +155,18 @@ set sta_recovery_removal_checks_enabled 0
 # the synchronized reset also drives the reset term of every clock enable, through
 # one net of thousands of loads that gets its buffer tree only at placement, so
 # its paths are reported apart and left to the layout
-set reset_regs [get_cells -quiet u_rst_sync.*]
-if {![llength \$reset_regs]} { error "no reset synchronizer registers in the netlist" }
+set reset_from $reset_query
+if {![llength \$reset_from]} { error "no $reset_source in the netlist" }
 set reset_setup [worst_slack -max -corner WC]
-report_checks -corner WC -path_delay max -from \$reset_regs -format full_clock_expanded > $reports/synth_reset_wc.rpt
-set_false_path -from \$reset_regs
+report_checks -corner WC -path_delay max -from \$reset_from -format full_clock_expanded > $reports/synth_reset_wc.rpt
+set_false_path -from \$reset_from
 
 report_checks -corner WC -path_delay max -group_path_count 10 -format full_clock_expanded > $reports/synth_setup_wc.rpt
 report_design_area > $reports/synth_area.rpt
 set setup [worst_slack -max -corner WC]
 set flops [llength [all_registers -clock clk_core]]
 puts "synth $build: worst setup slack [format %.1f \$setup] ps at WC, [llength [get_cells *]] cells, \$flops of them registers on clk_core"
-puts "synth $build: with the unbuffered paths from the reset synchronizer, [format %.1f \$reset_setup] ps"
+puts "synth $build: with the unbuffered paths from the $reset_source, [format %.1f \$reset_setup] ps"
 if {\$setup >= 0 && \$flops > 0} { close [open $reports/synth.pass w] }
 EOF
     "${flow[@]}" run RUN_SCRIPT="$reports/synth_report.tcl" RUN_LOG_NAME_STEM=synth_report
