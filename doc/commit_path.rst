@@ -272,29 +272,8 @@ room pairs, a lane 0 compare, the case select, the lane 1 multiplexers and the
 subtraction of lane 0's split from the pair split, back into the delta
 registers.
 
-The default build was synthesized with the OpenROAD flow's Yosys synthesis and
-timed with OpenSTA on the unplaced netlist at the slow ASAP7 corner, with ideal
-clocks and 300 ps input and output delays. ``BV_ASAP7`` is defined, so every
-``bv_clk_gate`` is an ``ICGx1_ASAP7_75t_R`` (96 of them).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Clock
-     - Worst setup slack
-     - S3 loop
-     - Clock-gate enable slack
-     - Cells
-     - Area
-   * - 3.0 ns
-     - +1.04 ns
-     - 1.91 ns
-     - +2.65 ns
-     - 74,960
-     - 8,856 µm²
-
-The worst path starts at the release ``eff`` register, runs through the count
-check of release lane 1 and the end-of-batch depth candidates, and ends at
-``acct_rel_depth_end_s3`` after 1.94 ns. The enables are ports of bv_commit, so
-their paths run from the input delay straight to the ``ENA`` pin of the gate.
-The decode of the group and queue enables in bv_pwr is not part of this run.
+``make synth-commit`` synthesizes bv_commit alone at the default build and
+times it at the slow corner, with the port budget of a unit laid out alone.
+The run, its pass rule and its figures are given in Belvedere-TM sign-off
+(Synthesis of the commit path). The clock enables are ports of bv_commit, so
+their decode in bv_pwr is not part of that run.

@@ -66,6 +66,10 @@ result fails.
      - OpenROAD flow, OpenSTA
      - no
      - ``build/syn/*/asap7/belvedere/default/``
+   * - ``make synth-commit``
+     - OpenROAD flow, OpenSTA
+     - no
+     - ``build/syn/*/asap7/belvedere/default-commit/``
    * - ``make pnr``
      - OpenROAD flow
      - no
@@ -220,6 +224,52 @@ on eight cores shared with a layout, a gate-level run and the proofs.
    * - flat netlist, as timed
      - 175,841
      - 21,952.8
+
+Synthesis of the commit path
+----------------------------
+
+``make synth-commit`` takes bv_commit through the same synthesis step and
+report as ``make synth`` at the default build, with ``rtl/commit.f`` as the
+file list. It runs as a unit, like the units of ``make pnr``, so its ports are
+``clk`` and ``rst_n`` and they get the budget of a unit laid out alone (see
+the constraints under Place and route). bv_commit takes the same three build
+parameters as bv_top.
+
+The reset of a unit comes from ``bv_rst_sync``, so ``rst_n`` is timed as an
+input, and before placement its net is as unbuffered as the synchronizer's
+net in the block. The paths from ``rst_n`` are therefore written to
+``synth_reset_wc.rpt``, their slack is printed, and they are then left out of
+the figure. In bv_commit the reset port reaches only asynchronous reset pins,
+whose recovery is not checked before placement, so that report holds no path.
+The target fails on negative setup slack or when no register is clocked by
+``clk_core``. It makes no cell counts by unit.
+
+The clock-gate enables need no report of their own. The ``ENA`` pin of
+``ICGx1_ASAP7_75t_R`` has a setup check against its clock pin in the library,
+so every enable path is a clock-gating check within the worst slack.
+
+.. list-table:: ``make synth-commit``, default build, final RTL (commit 2ac463b)
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - worst setup slack at WC, 3.0 ns
+     - +1,040.0 ps, passed
+   * - the same with the paths from ``rst_n``
+     - +1,040.0 ps (no such path)
+   * - cells
+     - 74,960
+   * - registers on ``clk_core``
+     - 4,067
+   * - area
+     - 8,856 µm²
+   * - run time
+     - about 8 minutes on an eight-core machine, beside a layout
+
+The worst path starts at ``u_adm.adm_rel_eff_s3[0]``, the effective flag of
+release lane 0 at S3, and ends at ``u_acct.g_depth3[1].depth_end_q[1]``, the
+register behind ``acct_rel_depth_end_s3`` of release lane 1, which it reaches
+after 1,940.0 ps.
 
 Synthesis of bv_sched
 ---------------------
