@@ -3,6 +3,7 @@ import os
 import shlex
 from contextlib import contextmanager
 from pathlib import Path
+from xml.etree import ElementTree
 
 from filelock import FileLock
 
@@ -270,7 +271,7 @@ def run(name, module, testcase, seed, waves=False, bench=None):
             coverage_file.unlink()
         plusargs.append("+verilator+coverage+file+%s" % coverage_file)
     try:
-        simulator.test(
+        results = simulator.test(
             test_module=module,
             hdl_toplevel=bench.toplevel,
             hdl_toplevel_lang="verilog",
@@ -285,3 +286,9 @@ def run(name, module, testcase, seed, waves=False, bench=None):
         )
     except (RuntimeError, SystemExit) as error:
         raise AssertionError("%s on build %s failed:\n%s" % (testcase, name, _tail(log_file))) from error
+
+    # cocotb passes a run in which no test matched the name, or the test was skipped
+    cases = ElementTree.parse(results).getroot().iter("testcase")
+    ran = [case.get("name") for case in cases if case.find("skipped") is None]
+    if ran != [testcase]:
+        raise AssertionError("%s on build %s ran %s, not the one test %s" % (module, name, ran, testcase))
