@@ -162,7 +162,7 @@ report_checks -corner WC -path_delay max -from \$reset_from -format full_clock_e
 set_false_path -from \$reset_from
 
 report_checks -corner WC -path_delay max -group_path_count 10 -format full_clock_expanded > $reports/synth_setup_wc.rpt
-report_design_area > $reports/synth_area.rpt
+report_design_area
 set setup [worst_slack -max -corner WC]
 set flops [llength [all_registers -clock clk_core]]
 puts "synth $build: worst setup slack [format %.1f \$setup] ps at WC, [llength [get_cells *]] cells, \$flops of them registers on clk_core"
