@@ -755,16 +755,18 @@ async def strict_priority(dut):
     failures = []
     checked = 0
     contested = 0
+    violations = 0
     for port in range(ports):
         layout = layouts[port]
         picks, bad, mixed = measure.strict_check(timeline, port, layout.queue_node, layout.queue_strict,
                                                  layout.node_strict, start, stop)
         checked += picks
         contested += mixed
+        violations += len(bad)
         expect(failures, not bad, "port %d: %d picks passed over an eligible strict member, (cycle, queue): %s"
                % (port, len(bad), bad[:8]))
     note("strict priority: %d picks checked on %d ports, %d with a strict and a DWRR member eligible at one "
-         "level, violations %d" % (checked, ports, contested, sum(1 for line in failures if "passed over" in line)))
+         "level, %d picks passing over a strict member" % (checked, ports, contested, violations))
     expect(failures, contested > 100, "only %d picks had a strict and a DWRR member eligible together" % contested)
     conclude(env, failures)
 
