@@ -5,6 +5,8 @@ from .regmap import D
 
 VERDICT_MIN = 5
 RESPONSE_MIN = 7
+# the requirement's bound from request to verdict
+VERDICT_LIMIT = 6
 # cycles from acceptance to the first cycle an output can be valid
 FIRST_VALID = {"vrd": VERDICT_MIN - 1, "rsp": RESPONSE_MIN - 1}
 

@@ -9,11 +9,10 @@ from tb import runner, scenarios
 from tb.config import Config, slope, slope_term
 from tb.env import ENQ_FIELDS, REL_FIELDS
 from tb.regmap import D
-from tb.scoreboard import ERROR_REASONS, RESPONSE_MIN, VERDICT_MIN
+from tb.scoreboard import ERROR_REASONS, RESPONSE_MIN, VERDICT_LIMIT, VERDICT_MIN
 from tb.traffic import Packet
 
 FULL_RATE_CYCLES = 200000
-VERDICT_LIMIT = 6
 WARMUP = 32
 TAIL = 24
 BLOCK = 2000

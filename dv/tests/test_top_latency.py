@@ -1,10 +1,7 @@
 import cocotb
 
 from tb import runner, scenarios
-
-VERDICT_SPEC = 5
-RESPONSE_SPEC = 7
-VERDICT_LIMIT = 6
+from tb.scoreboard import RESPONSE_MIN, VERDICT_LIMIT, VERDICT_MIN
 
 
 async def full_rate(env, cycles=3000):
@@ -23,19 +20,19 @@ async def full_rate(env, cycles=3000):
     verdicts = env.sb.latency["vrd"]
     responses = env.sb.latency["rsp"]
     env.log.info("request to verdict: %d verdicts, min %d, max %d cycles (specification %d, limit %d)",
-                 len(verdicts), min(verdicts), max(verdicts), VERDICT_SPEC, VERDICT_LIMIT)
+                 len(verdicts), min(verdicts), max(verdicts), VERDICT_MIN, VERDICT_LIMIT)
     env.log.info("request to response: %d responses, min %d, max %d cycles (specification %d)",
-                 len(responses), min(responses), max(responses), RESPONSE_SPEC)
+                 len(responses), min(responses), max(responses), RESPONSE_MIN)
     print("latency: verdict %d..%d cycles over %d, response %d..%d cycles over %d"
           % (min(verdicts), max(verdicts), len(verdicts), min(responses), max(responses), len(responses)))
     env.check(max(verdicts) <= VERDICT_LIMIT,
               "request to verdict took up to %d cycles, limit %d" % (max(verdicts), VERDICT_LIMIT))
-    env.check(set(verdicts) == {VERDICT_SPEC},
+    env.check(set(verdicts) == {VERDICT_MIN},
               "request to verdict with the output ready took %s cycles, the specification gives %d"
-              % (sorted(set(verdicts)), VERDICT_SPEC))
-    env.check(set(responses) == {RESPONSE_SPEC},
+              % (sorted(set(verdicts)), VERDICT_MIN))
+    env.check(set(responses) == {RESPONSE_MIN},
               "request to response with the output ready took %s cycles, the specification gives %d"
-              % (sorted(set(responses)), RESPONSE_SPEC))
+              % (sorted(set(responses)), RESPONSE_MIN))
     enqueues = len(verdicts) - accepted
     env.check(enqueues >= 2 * (window - 2),
               "%d enqueues accepted in %d cycles with every lane valid and every output ready"
