@@ -87,7 +87,7 @@ by the make target named beside it.
 | lossless drops in a three-to-one incast | 0 | 0 over 528 frames, 41 threshold crossings | `make test` (`test_top_pfc`) |
 | XOFF presented after the crossing update | within 4 cycles | 1 cycle at every crossing | `make test` (`test_top_pfc`) |
 | mark fraction at 9 depths, 100,000 releases each | within 1 point of the curve | largest error 0.049 points over the 18 depth points, instantaneous and EWMA, every mark bit-exact | `make test` (`test_top_ecn`) |
-| flops with an active enable at 10% load, whole block | at most 15% | mean 2.15%, 99th percentile 5.09%, worst cycle 7.53%; all-minimum 4.20%, all-maximum 1.95% (without its 8,192-bit statistics bank) | `make test` (`test_top_power`), `make power` |
+| flops with an active enable per cycle at 10% load, whole block, mean over the run | at most 15% | mean 2.15%, 99th percentile 5.09%, worst cycle 7.53%; all-minimum 4.20%, all-maximum 1.95% (without its 8,192-bit statistics bank) | `make test` (`test_top_power`), `make power` |
 | line and branch coverage of the engine's RTL | 90% each, every cover point hit | counted by `verilator_coverage` from the first reset release, every point of every build: 100% of line points (786 of 786), 99.4% of branch points (938 of 944, the 6 missed all in the all-maximum build), all 43 cover points hit, no exclusion | `make coverage` |
 | formal proofs | conservation, no underflow, XOFF, one answer per request | 100 tasks pass, none undecided: bv_pfc XOFF and hysteresis (abc pdr, unbounded); one answer per request in order and on time for every lane (k-induction) and readiness after reset (bounded, depth 30); conservation and counter bounds of bv_acct (k-induction); that bv_commit only hands it batches it can take, with no return larger than its count (`bv_commit_returns`, k-induction helpers and one-step lemmas) and both halves of the enqueue guarantee (`bv_commit_enq`); the enqueue decision, its rooms and the admission leaf blocks; that a closed clock gate changes nothing (k-induction); and a bounded check of the returns from reset to depth 5 and 6 | `make formal` |
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 killed by their test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
