@@ -292,14 +292,9 @@ the Python packages and runs the CI targets.
 | `make pnr-sched` | bv_sched's all-minimum build laid out whole (`pnr-sched-min`) and its arbiter alone at eight queues (`pnr-sched-arb`) | no |
 | `make gls-sched` | the same gate-level run for bv_sched's all-minimum build | no |
 
-The whole `.ci/run` was run once on a fresh clone of the final RTL (commit
-ef79e4e) with an empty HOME, pinned to two cores (`taskset -c 6,7`, the other
-cores busy with two layouts, a synthesis and a gate-level run), and passed in
-67.3 minutes against the aim of staying within 90 minutes on two cores: lint
-19 s, elab 22 s, test 35.2 min (290 tests), coverage 20 s (both blocks),
-formal 20.8 min (110 tasks, 61 s of them bv_sched's) and mutants 10.2 min (60
-rows). Its CPU time was not measured. After it, only the bound checkers,
-formal harnesses and test helpers of bv_sched were reorganized (every
-property, label and assertion kept) and documents changed. The scheduler
-suite with coverage, its ten proofs and `make gls-sched` were rerun on that
-version and pass.
+The whole `.ci/run` was run once on a fresh clone of commit 6df00f9 with an
+empty HOME, pinned to two cores (`taskset -c 6,7`, the other cores busy with
+`make pnr`), and passed in 56.6 minutes against the aim of staying within 90
+minutes on two cores: lint 22 s, elab 20 s, test 30.7 min (290 tests),
+coverage 16 s (both blocks), formal 18.4 min (110 tasks) and mutants 6.5 min
+(60 rows). Its CPU time was not measured. After it, only documents changed.
