@@ -14,10 +14,11 @@ Top level
 Reset
 ~~~~~
 
-``rst_core_n`` is synchronized by bv_rst_sync. Assertion is asynchronous, and
-release reaches the core two edges after ``rst_core_n`` rises, or three when
-that rise falls within the setup and hold window of the first of these edges.
-The internal reset ``rst_n`` feeds every unit.
+``rst_core_n`` is synchronized by bv_rst_sync. Assertion is asynchronous. A
+rise of ``rst_core_n`` clear of the recovery and removal window of an edge
+reaches the core at the second edge after it. A rise inside the window of edge
+``t`` may be taken at edge ``t`` or ``t + 1``, so the core is released at edge
+``t + 1`` or ``t + 2``. The internal reset ``rst_n`` feeds every unit.
 
 After release, bv_stat sweeps its bank and then raises ``stat_init_done``. Until
 then every request ready, every verdict and response valid, every
