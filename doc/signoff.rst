@@ -429,24 +429,27 @@ laid out from.
      - 74 min, 4.8 GB
      - passed
    * - bv_ecn
-     - the second attempt below
+     - b5c398f
      - 12,966
      - 38,458
-     - WC setup +648.5, BC hold +0.4
-     - not recorded
-     - passed, kept
+     - +648.5, +39.1, +1,368.6, +0.4
+     - 29 min, 6.7 GB
+     - passed
    * - bv_pwr
-     - the second attempt below
+     - b5c398f
      - 184
      - 683
-     - WC setup +763.2, BC hold +19.5
-     - not recorded
-     - passed, kept
+     - +763.2, +47.7, +1,004.7, +19.5
+     - 3 min, 1.2 GB
+     - passed
 
-bv_ecn and bv_pwr were not laid out again. Their RTL is unchanged since commits
-2fd1a78 and fe6c8ae, and they were laid out with the hold margin of de06d7f
-and, for bv_pwr, the neighbour delay of 2d7ab41, the settings they have now.
-Their run times and peak memory were not recorded in that attempt.
+The other six units were laid out again, bv_stat from b5c398f and the rest
+from fe03399, whose RTL differs from b5c398f in one comment and whose config
+and SDC are the same. Each gave the figures above to the tenth of a picosecond
+with no DRC violation. Their rows keep the commits and run times of their
+first passing layouts. In that run, some units beside another layout or a CI run,
+bv_adm took 38 min and 10.0 GB, bv_acct 24 min, bv_lanes 14 min, bv_csr 46
+min, bv_pfc 13 min and bv_stat 17 min.
 
 bv_adm, bv_acct, bv_csr and bv_lanes were first routed side by side. The
 kernel stopped bv_acct's detailed routing for lack of memory at 5.3 GB, and

@@ -93,7 +93,7 @@ by the make target named beside it.
 | mutants killed | 30 rows, at most 2 waived | 30 rows stand, 29 killed by their test case and one (`m006`) proved equivalent by eqy, none waived | `make mutants` |
 | setup slack at 3.0 ns, slow corner, after synthesis | 0 or more | +909.8 ps, 175,841 cells, 16,981 registers; the paths from the reset synchronizer, unbuffered before placement, are reported apart (see known issues) | `make synth` |
 | commit path alone, after synthesis | 0 or more | +1,040.0 ps, 74,960 cells, 4,067 registers, on the final RTL with the port budget of a unit laid out alone; the reset port reaches only asynchronous reset pins, so its report, kept apart as in `make synth`, holds no path | `make synth-commit` |
-| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | every unit routed with no DRC violation and passed: bv_lanes (+919.3 ps WC setup, +3.6 ps BC hold), bv_adm (+22.2, +0.7), bv_acct (+4.6, +14.7), bv_csr (+501.3, +26.6), bv_pfc (+467.6, +10.0) and bv_stat (+1,274.3, +8.8) on the final RTL, and bv_ecn (+648.5, +0.4) and bv_pwr (+763.2, +19.5) kept from an earlier layout of the same RTL and settings; the reset synchronizer and port packing of bv_top are not laid out (see known issues) | `make pnr` |
+| layout, all-minimum build, unit by unit | routed, no DRC, no negative setup or hold slack at WC and BC | every unit routed with no DRC violation and passed: bv_lanes (+919.3 ps WC setup, +3.6 ps BC hold), bv_adm (+22.2, +0.7), bv_acct (+4.6, +14.7), bv_csr (+501.3, +26.6), bv_pfc (+467.6, +10.0), bv_stat (+1,274.3, +8.8), bv_ecn (+648.5, +0.4) and bv_pwr (+763.2, +19.5), every unit laid out again on the final RTL with the same figures; the reset synchronizer and port packing of bv_top are not laid out (see known issues) | `make pnr` |
 | gate-level run from X, all-minimum build | every control output known after reset, one top-level test passing | on the final RTL: every control output known in the 224 cycles after reset, readies up 19 cycles after release; 2,087 cycles of traffic, a PFC exchange and a commit matching the model | `make gls` |
 
 ### Known issues
